@@ -1,0 +1,108 @@
+# ==============================================================================
+# Makefile : lint, elaboration, tests and synthesis of Sliders-LRP
+# ==============================================================================
+
+include tools/tools.mk
+
+SHELL        := bash
+.SHELLFLAGS  := -eu -o pipefail -c
+.DELETE_ON_ERROR:
+
+# ------------------------------------------------------------------------------
+# Design
+# ------------------------------------------------------------------------------
+TOP           := slr_top
+RESET_PORT    := rst_n
+BUILDS        := large small
+SYNTH_BUILD   := large
+
+build_list     = rtl/slr_$(1).f
+MACRO_MODELS  := $(sort $(wildcard rtl/macro/*.sv))
+MACROS        := $(filter fake%,$(basename $(notdir $(MACRO_MODELS))))
+LINT_WAIVERS  := rtl/lint/waivers.vlt
+SDC           := syn/slr_top.sdc
+LAYOUT_CONFIG := syn/config.mk
+
+BUILD_DIR     := build
+JOBS          ?= $(shell nproc)
+PYTHON        ?= python3
+
+# ------------------------------------------------------------------------------
+# Platform
+# ------------------------------------------------------------------------------
+FLOW_HOME     ?= /opt/orfs/flow
+PLATFORM_DIR  ?= $(FLOW_HOME)/platforms/asap7
+LIB_DIR       ?= $(PLATFORM_DIR)/lib/NLDM
+
+# Slow corner, RVT. Macro libraries go last because they are in ns and the
+# first library sets the time unit.
+SLOW_LIBS     := $(LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                 $(LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                 $(LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                 $(LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                 $(LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+MACRO_LIBS    := $(foreach macro,$(MACROS),$(LIB_DIR)/$(macro).lib)
+DONT_USE      := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+require = test -f $(1) || { echo "error: $(1) is missing" >&2; exit 1; }
+
+.PHONY: all lint elab test test-verilator synth clean
+.PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+all: lint elab test
+
+# ------------------------------------------------------------------------------
+# Lint
+# ------------------------------------------------------------------------------
+# useless-cast is off because a cast to a parameter width is needed for some
+# parameter values and redundant for others.
+SLANG_WARNINGS := -Wextra -Wno-useless-cast -Werror
+
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	@$(call require,$(call build_list,$*))
+	@$(call require,$(LINT_WAIVERS))
+	verilator --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) \
+	  -f $(call build_list,$*) $(MACRO_MODELS)
+	slang -q --top $(TOP) $(SLANG_WARNINGS) \
+	  -f $(call build_list,$*) $(MACRO_MODELS)
+
+# ------------------------------------------------------------------------------
+# Elaboration
+# ------------------------------------------------------------------------------
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	@$(call require,$(call build_list,$*))
+	mkdir -p $(BUILD_DIR)/elab
+	$(call elab_cmd,$(call build_list,$*),$(TOP),$(MACRO_MODELS),$(MACROS)) \
+	  2>&1 | tee $(BUILD_DIR)/elab/$*.log
+
+# ------------------------------------------------------------------------------
+# Simulation
+# ------------------------------------------------------------------------------
+test:
+	$(PYTHON) dv/scripts/run_tests.py --sim $(SIM) -j $(JOBS)
+
+test-verilator:
+	$(PYTHON) dv/scripts/run_tests.py --sim verilator -j $(JOBS) --smoke
+
+# ------------------------------------------------------------------------------
+# Synthesis
+# ------------------------------------------------------------------------------
+synth:
+	@$(call require,$(call build_list,$(SYNTH_BUILD)))
+	@$(call require,$(SDC))
+	@$(foreach library,$(SLOW_LIBS) $(MACRO_LIBS),$(call require,$(library));)
+	rm -rf $(BUILD_DIR)/synth
+	mkdir -p $(BUILD_DIR)/synth
+	$(call synth_cmd,$(call build_list,$(SYNTH_BUILD)),$(TOP),$(SDC),$(BUILD_DIR)/synth,$(SLOW_LIBS) $(MACRO_LIBS),$(DONT_USE),$(RESET_PORT),$(JOBS)) \
+	  2>&1 | tee $(BUILD_DIR)/synth/synth.log
+	$(PYTHON) $(synth_report) $(BUILD_DIR)/synth --top $(TOP) --config $(LAYOUT_CONFIG)
+
+# ------------------------------------------------------------------------------
+# Housekeeping
+# ------------------------------------------------------------------------------
+clean:
+	rm -rf $(BUILD_DIR)/sim $(BUILD_DIR)/elab $(BUILD_DIR)/synth
