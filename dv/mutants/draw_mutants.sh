@@ -1,0 +1,79 @@
+#!/usr/bin/env bash
+# ============================================================================
+# draw_mutants.sh : draw one-line RTL faults for a unit
+# ============================================================================
+# Usage: dv/mutants/draw_mutants.sh UNIT TEST
+# Draws the unit's share from allocation.txt with shuf on a fixed seed and
+# appends the rows to mutants.tsv. A unit that already has rows is left
+# alone, so a later draw only adds rows.
+set -euo pipefail
+
+cd "$(git -C "$(dirname "$0")" rev-parse --show-toplevel)"
+here=dv/mutants
+unit=$1
+test=$2
+table=$here/mutants.tsv
+seed="sliders-lrp-mutants-$unit"
+
+if [ ! -f "$table" ]; then
+  {
+    printf '# Deliberate test bugs: one-line RTL faults, each applied to a copy of\n'
+    printf '# the design and run against its catching test. Drawn by draw_mutants.sh.\n'
+    printf 'id\tunit\tclass\tfile\tline\toperator\told\tnew\ttest\n'
+  } > "$table"
+fi
+
+if awk -F'\t' -v u="$unit" '$2 == u { found = 1 } END { exit !found }' "$table"; then
+  echo "draw_mutants: $unit already drawn" >&2
+  exit 0
+fi
+
+read -r glob control datapath < <(awk -v u="$unit" '$1 == u { print $2, $3, $4 }' $here/allocation.txt)
+[ -n "${glob:-}" ] || { echo "draw_mutants: unit $unit not in allocation.txt" >&2; exit 1; }
+# shellcheck disable=SC2086
+files=$(ls $glob 2>/dev/null || true)
+[ -n "$files" ] || { echo "draw_mutants: no files for $unit" >&2; exit 1; }
+
+next_id=$(awk -F'\t' '$1 ~ /^M[0-9]+$/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 1 }' "$table")
+
+# Candidate lines: logic only, no comments, declarations or assertions
+candidates() {
+  grep -n -H -v -E '^\s*(//|$)|^\s*(logic|localparam|parameter|input|output|typedef|import|module|endmodule|assert|assume|cover|property|`)' $files |
+    grep -v -E '\$(error|fatal|display)' || true
+}
+
+apply_operator() {
+  local class=$1 text=$2 id _class expr new
+  while read -r id _class expr; do
+    [ "$_class" = "$class" ] || continue
+    new=$(printf '%s\n' "$text" | sed -e "$expr")
+    if [ "$new" != "$text" ]; then
+      printf '%s\t%s\n' "$id" "$new"
+      return 0
+    fi
+  done < <(grep -v -E '^\s*(#|$)' $here/operators.txt)
+  return 1
+}
+
+draw_class() {
+  local class=$1 count=$2 taken=0 location file line text result
+  [ "$count" -gt 0 ] || return 0
+  while IFS= read -r location; do
+    file=${location%%:*}
+    line=${location#*:}
+    line=${line%%:*}
+    text=$(sed -n "${line}p" "$file")
+    if result=$(apply_operator "$class" "$text"); then
+      printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$unit" "$class" "$file" "$line" \
+        "${result%%$'\t'*}" "$text" "${result#*$'\t'}" "$test" >> "$table"
+      next_id=$((next_id + 1))
+      taken=$((taken + 1))
+      [ "$taken" -lt "$count" ] || return 0
+    fi
+  done < <(candidates | cut -d: -f1,2 | shuf --random-source=<(yes "$seed-$class"))
+  echo "draw_mutants: only $taken of $count $class lines found for $unit" >&2
+  return 1
+}
+
+draw_class control "$control"
+draw_class datapath "$datapath"
