@@ -1,0 +1,287 @@
+// ============================================================================
+// slr_surf_lane.sv : streaming surface search for one lane
+// ============================================================================
+
+module slr_surf_lane
+  import slr_pkg::*;
+  import slr_surf_pkg::*;
+(
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic       [    WINDOW_W-1:0]             surf_lane_window,
+    input  logic                                      surf_lane_valid_s4,
+    input  logic                                      surf_lane_first_s4,
+    input  logic                                      surf_lane_last_s4,
+    input  logic       [BEAT_SAMPLES-1:0][FILT_W-1:0] surf_lane_sample_s4,
+    input  logic       [BEAT_SAMPLES-1:0]             surf_lane_clip_s4,
+    input  logic       [BEAT_SAMPLES-1:0][ THR_W-1:0] surf_lane_threshold_s4,
+    output logic                                      lane_fit_valid_s7,
+    output surf_peak_t                                lane_fit_peak_s7
+);
+
+  localparam int unsigned COMPARE_W = THR_W + 1;
+  localparam int unsigned SPAN_W = WINDOW_W + 1;
+  localparam int unsigned RUN_W = SLOT_W + 1;
+  localparam int unsigned WIDTH_SUM_W = WIDTH_W + 1;
+  localparam logic [WIDTH_W-1:0] WIDTH_MAX = '1;
+  localparam logic [SPAN_W-1:0] BEAT_SPAN = SPAN_W'(BEAT_SAMPLES);
+
+  // Stage 5
+  logic                                             valid_s5;
+  logic                                             first_s5;
+  logic                                             last_s5;
+  logic        [BEAT_SAMPLES-1:0]                   above_s5;
+  logic        [BEAT_SAMPLES-1:0][BEAT_SAMPLES-1:0] greater_s5;
+  logic        [BEAT_SAMPLES-1:0][      FILT_W-1:0] sample_s5;
+  logic        [BEAT_SAMPLES-1:0]                   clip_s5;
+
+  // Stage 6
+  logic                                             valid_s6;
+  logic                                             first_s6;
+  logic                                             last_s6;
+  logic        [ GATE_BEAT_W-1:0]                   beat_s6;
+  logic                                             winner_valid_s6;
+  logic        [      SLOT_W-1:0]                   winner_slot_s6;
+  logic signed [      FILT_W-1:0]                   winner_sample_s6;
+  logic        [BEAT_SAMPLES-1:0][      FILT_W-1:0] sample_s6;
+
+  // Return start, window, width and clip state
+  logic                                             found_q;
+  logic        [  GATE_BIN_W-1:0]                   start_bin_q;
+  logic        [    WINDOW_W-1:0]                   remain_q;
+  logic                                             run_open_q;
+  logic        [     WIDTH_W-1:0]                   width_q;
+  logic                                             clipped_q;
+  logic        [ GATE_BEAT_W-1:0]                   beat_count_q;
+
+  // Running maximum state
+  logic                                             max_valid_q;
+  logic signed [      FILT_W-1:0]                   max_sample_q;
+  logic        [  GATE_BIN_W-1:0]                   max_bin_q;
+  logic signed [      FILT_W-1:0]                   left_q;
+  logic signed [      FILT_W-1:0]                   right_q;
+  logic                                             right_pending_q;
+  logic signed [      FILT_W-1:0]                   last_sample_q;
+
+  // Stage 5 to 6 logic
+  logic                                             searching;
+  logic                                             start;
+  logic        [      SLOT_W-1:0]                   first_above;
+  logic        [ GATE_BEAT_W-1:0]                   beat_index;
+  logic        [    WINDOW_W-1:0]                   remain;
+  logic        [      SPAN_W-1:0]                   span;
+  logic        [BEAT_SAMPLES-1:0]                   window_mask;
+  logic        [    WINDOW_W-1:0]                   remain_next;
+  logic                                             run_counting;
+  logic                                             run_going;
+  logic        [      SLOT_W-1:0]                   run_origin;
+  logic        [       RUN_W-1:0]                   run_count;
+  logic        [ WIDTH_SUM_W-1:0]                   width_sum;
+  logic        [BEAT_SAMPLES-1:0]                   winner;
+  logic        [      SLOT_W-1:0]                   winner_slot;
+
+  // Stage 6 to 7 logic
+  logic                                             take;
+  logic                                             max_valid;
+  logic                                             right_pending;
+
+  // --------------------------------------------------------------------------
+  // Stage 5: threshold and pairwise compares
+  // --------------------------------------------------------------------------
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s5 <= 1'b0;
+    end else begin
+      valid_s5 <= surf_lane_valid_s4;
+    end
+  end
+
+  // greater_s5[i][j] is only formed for i > j, where it holds y(i) > y(j)
+  always_ff @(posedge clk) begin
+    if (surf_lane_valid_s4) begin
+      first_s5   <= surf_lane_first_s4;
+      last_s5    <= surf_lane_last_s4;
+      sample_s5  <= surf_lane_sample_s4;
+      clip_s5    <= surf_lane_clip_s4;
+      greater_s5 <= '0;
+      for (int i = 0; i < BEAT_SAMPLES; i++) begin
+        above_s5[i] <= signed'(COMPARE_W'(signed'(surf_lane_sample_s4[i])))
+                       > signed'(COMPARE_W'(surf_lane_threshold_s4[i]));
+        for (int j = 0; j < i; j++) begin
+          greater_s5[i][j] <= signed'(surf_lane_sample_s4[i]) > signed'(surf_lane_sample_s4[j]);
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 6: return start, window, width, beat maximum
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    searching   = first_s5 || !found_q;
+    start       = valid_s5 && searching && (above_s5 != '0);
+    beat_index  = first_s5 ? '0 : beat_count_q;
+
+    first_above = '0;
+    for (int i = BEAT_SAMPLES - 1; i >= 0; i--) begin
+      if (above_s5[i]) begin
+        first_above = SLOT_W'(i);
+      end
+    end
+
+    // Window bins still to come after this beat
+    remain      = first_s5 ? '0 : remain_q;
+    span        = SPAN_W'(first_above) + SPAN_W'(surf_lane_window);
+    window_mask = '0;
+    remain_next = remain;
+    if (start) begin
+      for (int i = 0; i < BEAT_SAMPLES; i++) begin
+        window_mask[i] = (SLOT_W'(i) >= first_above) && (SPAN_W'(i) < span);
+      end
+      remain_next = (span > BEAT_SPAN) ? WINDOW_W'(span - BEAT_SPAN) : '0;
+    end else if (valid_s5) begin
+      for (int i = 0; i < BEAT_SAMPLES; i++) begin
+        window_mask[i] = SPAN_W'(i) < SPAN_W'(remain);
+      end
+      remain_next = (SPAN_W'(remain) > BEAT_SPAN) ? WINDOW_W'(SPAN_W'(remain) - BEAT_SPAN) : '0;
+    end
+
+    // Run of bins above threshold from the return start
+    run_counting = valid_s5 && (start || (!first_s5 && run_open_q));
+    run_origin   = start ? first_above : '0;
+    run_going    = run_counting;
+    run_count    = '0;
+    for (int i = 0; i < BEAT_SAMPLES; i++) begin
+      if (SLOT_W'(i) >= run_origin) begin
+        if (run_going && above_s5[i]) begin
+          run_count = run_count + 1'b1;
+        end else begin
+          run_going = 1'b0;
+        end
+      end
+    end
+    width_sum = WIDTH_SUM_W'(first_s5 ? '0 : width_q) + WIDTH_SUM_W'(run_count);
+
+    // First bin holding the beat maximum within the window
+    for (int i = 0; i < BEAT_SAMPLES; i++) begin
+      winner[i] = window_mask[i];
+      for (int j = 0; j < BEAT_SAMPLES; j++) begin
+        if (j < i && window_mask[j] && !greater_s5[i][j]) begin
+          winner[i] = 1'b0;
+        end
+        if (j > i && window_mask[j] && greater_s5[j][i]) begin
+          winner[i] = 1'b0;
+        end
+      end
+    end
+    winner_slot = '0;
+    for (int i = 0; i < BEAT_SAMPLES; i++) begin
+      if (winner[i]) begin
+        winner_slot = SLOT_W'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s6        <= 1'b0;
+      winner_valid_s6 <= 1'b0;
+      found_q         <= 1'b0;
+      remain_q        <= '0;
+      run_open_q      <= 1'b0;
+      width_q         <= '0;
+      clipped_q       <= 1'b0;
+      beat_count_q    <= '0;
+    end else begin
+      valid_s6        <= valid_s5;
+      winner_valid_s6 <= window_mask != '0;
+      if (valid_s5) begin
+        found_q      <= (!first_s5 && found_q) || start;
+        remain_q     <= remain_next;
+        run_open_q   <= run_going;
+        width_q      <= (width_sum > WIDTH_SUM_W'(WIDTH_MAX)) ? WIDTH_MAX : WIDTH_W'(width_sum);
+        clipped_q    <= (!first_s5 && clipped_q) || ((clip_s5 & window_mask) != '0);
+        beat_count_q <= beat_index + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      start_bin_q <= {beat_index, first_above};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s5) begin
+      first_s6         <= first_s5;
+      last_s6          <= last_s5;
+      beat_s6          <= beat_index;
+      winner_slot_s6   <= winner_slot;
+      winner_sample_s6 <= signed'(sample_s5[winner_slot]);
+      sample_s6        <= sample_s5;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 7: running maximum and its neighbours
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    max_valid = !first_s6 && max_valid_q;
+    right_pending = !first_s6 && right_pending_q;
+    take = valid_s6 && winner_valid_s6 && (!max_valid || (winner_sample_s6 > max_sample_q));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_fit_valid_s7 <= 1'b0;
+      max_valid_q       <= 1'b0;
+      right_pending_q   <= 1'b0;
+    end else begin
+      lane_fit_valid_s7 <= valid_s6 && last_s6;
+      if (valid_s6) begin
+        max_valid_q     <= max_valid || take;
+        right_pending_q <= take ? (winner_slot_s6 == SLOT_W'(BEAT_SAMPLES - 1)) : 1'b0;
+      end
+    end
+  end
+
+  // y(m + 1) of a maximum in the last slot arrives with the next beat
+  always_ff @(posedge clk) begin
+    if (take) begin
+      max_sample_q <= winner_sample_s6;
+      max_bin_q <= {beat_s6, winner_slot_s6};
+      left_q <= (winner_slot_s6 == '0) ? last_sample_q : signed'(sample_s6[winner_slot_s6-1'b1]);
+      if (winner_slot_s6 != SLOT_W'(BEAT_SAMPLES - 1)) begin
+        right_q <= signed'(sample_s6[winner_slot_s6+1'b1]);
+      end
+    end else if (valid_s6 && right_pending) begin
+      right_q <= signed'(sample_s6[0]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s6) begin
+      last_sample_q <= signed'(sample_s6[BEAT_SAMPLES-1]);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Peak, held until the next gate
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    lane_fit_peak_s7.found   = found_q;
+    lane_fit_peak_s7.start   = start_bin_q;
+    lane_fit_peak_s7.bin     = max_bin_q;
+    lane_fit_peak_s7.left    = left_q;
+    lane_fit_peak_s7.peak    = max_sample_q;
+    lane_fit_peak_s7.right   = right_q;
+    lane_fit_peak_s7.width   = width_q;
+    lane_fit_peak_s7.clipped = clipped_q;
+  end
+
+endmodule
