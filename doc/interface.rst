@@ -655,11 +655,14 @@ table write while busy is refused with SLVERR.
 
 Clearing ``CTRL.ENABLE`` stops the counting of triggers, lets the shots in
 flight finish with their records, and ends the current sequence. While the
-block is disabled and no shot is in flight (``STATUS.IDLE``), a pending commit
+block is disabled and no shot is in flight, a pending commit
 performs both steps at once. This is checked every cycle, so a commit written
 while disabled completes within a few cycles.
 
-Every record carries the generation of its shot in GEN.
+``STATUS.IDLE`` is 1 while no shot is in flight, whether the block is
+enabled or not. A shot is in flight from its accepted trigger until its
+record slot has passed. Every record carries the generation of its shot in
+GEN.
 
 8.5 Tables
 ----------
