@@ -23,7 +23,9 @@ state, with every bound checker's assertions enabled.
 
 Cycle 0 is the first cycle in which the ports work after the initial reset
 (interface specification, section 3). Every cycle number below counts from
-it. A case folder holds the files given in the following table.
+it. Each generated file opens with a comment line naming its generator
+(``#`` in text files, ``//`` in ``stim.hex``), and such lines are skipped. A
+case folder holds the files given in the following table.
 
 ============== ==============================================================
 File           Content
@@ -73,7 +75,7 @@ without a word drives ``adc_trigger`` 0, ``adc_valid`` all 1, ``t0_valid`` 1,
 2.3 axil.txt
 ------------
 
-Each line is one operation, with hex fields. The testbench issues each
+Each line is one operation, with hex fields, the cycle included. The testbench issues each
 operation in the cycle given, with AW and W together, and waits for its
 response before the next one. A register write issued in cycle *x* takes
 effect in cycle *x* + 1. The generator leaves at least 2 cycles between
@@ -91,7 +93,9 @@ Line                                      Operation
 
 Each line is ``DUE RECORD``: the cycle *T* in which the record is due
 (interface specification, section 4.5) in decimal, and the 256-bit record in
-64 hex digits. Dropped records are not listed.
+64 hex digits. Dropped records are not listed. A record that enters the
+queue but is lost there at a reset carries a third word, ``lost``, and is
+never transferred.
 
 3 Test Plan
 ===========

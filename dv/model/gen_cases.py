@@ -1,0 +1,914 @@
+#!/usr/bin/env python3
+# ==============================================================================
+# gen_cases.py : writes the top-level test cases
+# ==============================================================================
+"""Writes every top-level case folder under dv/tests/cases from fixed seeds.
+
+    python3 dv/model/gen_cases.py                 # all cases
+    python3 dv/model/gen_cases.py --only smoke_small --only smoke_large
+    python3 dv/model/gen_cases.py --list
+
+Each case is built by running the reference model twice (placement, then
+expected values) and checking the scenario's own intent, for example that a
+write is refused or that a record carries LOST. A case whose intent the model
+does not confirm stops the generator.
+"""
+
+import argparse
+import shutil
+import sys
+import time
+import zlib
+from pathlib import Path
+
+import numpy as np
+
+import casefile
+import dsp
+import regs
+from slr_model import FLAG, Model, unpack_record
+from stimulus import Scenario, Wave
+
+ROOT = Path(__file__).resolve().parents[2]
+CASES = ROOT / "dv" / "tests" / "cases"
+BUILDS = ("small", "large")
+
+
+# ------------------------------------------------------------------------------
+# Settings
+# ------------------------------------------------------------------------------
+def template(amplitude, sigma, lobe=0.0):
+    taps = np.arange(24) - 11.5
+    shape = amplitude * np.exp(-0.5 * (taps / sigma) ** 2)
+    shape -= lobe * np.exp(-0.5 * (taps / (3 * sigma)) ** 2)
+    coefficients = np.rint(shape).astype(int)
+    assert (coefficients == coefficients[::-1]).all()
+    return [int(c) & 0xFFF for c in coefficients]
+
+
+def gain_table(seed, low=4096, high=12288):
+    rng = np.random.default_rng(seed)
+    index = np.arange(regs.TABLE_ENTRIES)
+    ramp = low + (high - low) * index / (regs.TABLE_ENTRIES - 1)
+    ripple = 600 * np.sin(index / 9.0 + rng.uniform(0, 6)) + rng.integers(-40, 41, index.size)
+    return np.clip(np.rint(ramp + ripple), 0, 0xFFFF).astype(np.int64)
+
+
+def profile(build, changes=None):
+    """Settings of a case as {offset: value}, in the order they are written."""
+    figures = regs.FIGURES[build]
+    values = {}
+    if build == "large":
+        values[regs.CH_ENABLE] = 0xFF
+        weights = [2, 2, 2, 2, 2, 2, 3, 4]
+        combine, nir_gain, step = 2, 6144, 3
+        filt = 7 | 5 << 8
+        factor = 6000 | 46000 << 16
+    else:
+        values[regs.CH_ENABLE] = 0x3
+        weights = [3, 2]
+        combine, nir_gain, step = 1, 5120, 2
+        filt = 7 | 6 << 8
+        factor = 14000 | 30000 << 16
+    values.update({
+        regs.SHOTS: 1,
+        regs.T0_WINDOW: 0 | 16 << 16,
+        regs.T0_THRESHOLD: 1800,
+        regs.T0_NOMINAL: 14,
+        regs.GATE_DELAY: 1200,
+        regs.DELAY_MIN: 40,
+        regs.DELAY_MAX: 60000,
+        regs.TRACK_CTRL: 6 << 8,
+    })
+    for channel, weight in enumerate(weights):
+        values[regs.WEIGHT + 4 * channel] = weight
+    values.update({
+        regs.COMBINE_SHIFT: combine,
+        regs.NIR_GAIN: nir_gain,
+        regs.GAIN_STEP: step,
+        regs.FILT_SHIFT: filt,
+        regs.SURF_FACTOR: factor,
+        regs.SURF_WINDOW: 16,
+        regs.LANE_OFFSET: 128 | ((128 - 40) & 0xFFFF) << 16,
+        regs.BOT_BLANK: 20,
+        regs.BOT_FACTOR: 900,
+        regs.SHALLOW_LIMIT: 24,
+    })
+    green = template(400, 2.5)
+    nir = template(600, 1.8, lobe=40)
+    for tap in range(regs.TAPS):
+        values[regs.COEF_GREEN + 4 * tap] = green[tap]
+        values[regs.COEF_NIR + 4 * tap] = nir[tap]
+    values.update(changes or {})
+    assert all(regs.decode(a, figures)[0] == "setting" for a in values)
+    return values
+
+
+def entries_for(values, build):
+    figures = regs.FIGURES[build]
+    used = dsp.table_entries_used(values[regs.GAIN_STEP], figures.gate)
+    return min(int(used[-1]) + 9, regs.TABLE_ENTRIES)
+
+
+def register_checks(scn):
+    """Responses and field rules of the register port (section 8.1)."""
+    okay, error = regs.OKAY, regs.SLVERR
+    scn.read(0x014, resp=error)
+    scn.read(0x2E0, resp=error)
+    scn.write(0x400, 0xFFFFFFFF, resp=error)
+    for address in (regs.ID, regs.BUILD, regs.SEQ_NEXT, regs.COUNTER_BASE):
+        scn.write(address, 0x5A5A5A5A, resp=error)
+    scn.read(regs.ID)
+    scn.write(regs.SHOTS, 0xFFFFFFFF, resp=okay)
+    scn.read(regs.SHOTS)
+    scn.write(regs.GATE_DELAY, 0x12345678, strobe=0x2, resp=okay)
+    scn.read(regs.GATE_DELAY + 1)
+    scn.write(regs.CTRL, regs.CTRL_ENABLE, strobe=0x0, resp=okay)
+    scn.read(regs.CTRL)
+    scn.write(regs.GAIN_TABLE + 4, 0x11112222, strobe=0x7, resp=error)
+    scn.read(regs.DECAY_TABLE + 8, resp=error)
+    scn.write(regs.DECAY_TABLE, 0x10001000, resp=error)
+    scn.read(regs.STATUS)
+
+
+def setup(scn, values, table, commit_while_disabled=True, entries=None):
+    """Load the gain table, write the settings, commit and enable. Returns a
+    cycle from which triggers may follow."""
+    build = scn.case.build
+    scn.read(regs.ID)
+    scn.read(regs.BUILD)
+    scn.read(regs.GATE_DELAY)
+    scn.read(regs.STATUS)
+    scn.load_gain(table, entries or entries_for(values, build))
+    scn.read(regs.GAIN_TABLE + 4)
+    scn.read(regs.STATUS)
+    scn.settings(values)
+    scn.read(regs.GATE_DELAY)
+    scn.read(regs.SURF_FACTOR)
+    if commit_while_disabled:
+        scn.write(regs.CTRL, regs.CTRL_COMMIT)
+        scn.skip(40)
+        scn.read(regs.STATUS)
+        scn.write(regs.CTRL, regs.CTRL_ENABLE)
+    else:
+        scn.write(regs.CTRL, regs.CTRL_ENABLE)
+        scn.write(regs.CTRL, regs.CTRL_ENABLE | regs.CTRL_COMMIT)
+        scn.read(regs.STATUS)
+    return scn.next_op + 40
+
+
+def run(scn):
+    """Placement run of the scenario as it stands."""
+    scn.case.ops.sort(key=lambda op: op.cycle)
+    return Model(scn.case).run()
+
+
+def complete(scn, checks):
+    """Final counter reads after the last slot, then the expected values."""
+    result = run(scn)
+    slots = [s.slot for s in result.shots if s.slot is not None]
+    scn.next_op = max([scn.next_op] + [slot + 40 for slot in slots])
+    scn.read_counters()
+    scn.resize(scn.next_op + 16)
+    result = scn.build()
+    for shot in result.shots:
+        shot.wave = scn.waves.get(shot.trigger)
+    checks(result)
+    return scn, result
+
+
+# ------------------------------------------------------------------------------
+# Checks of a scenario's intent
+# ------------------------------------------------------------------------------
+def require(condition, text):
+    if not condition:
+        raise AssertionError(text)
+
+
+def reported(shot):
+    lanes = shot.lanes
+    return lanes["nir"] if lanes["nir"].found else lanes["green"]
+
+
+def require_surfaces(result, tolerance=3.0):
+    """Ordinary shots report a surface near the requested bin."""
+    for slot, value, shot in result.records:
+        wave = shot.wave
+        if wave is None or wave.kind != "ordinary" or wave.green == 0:
+            continue
+        surface = reported(shot)
+        require(surface.found, f"seq {shot.seq}: no surface")
+        found = surface.position / 256.0
+        expected = wave.surface + (wave.nir_shift if shot.lanes["nir"].found else 0.0)
+        require(abs(found - expected) < tolerance,
+                f"seq {shot.seq}: surface at {found:.2f}, placed at {expected:.2f}")
+
+
+def require_one_record_per_trigger(result):
+    require(not result.overruns, "no overruns")
+    require(len(result.records) == len(result.shots), "one record per trigger")
+    for slot, value, shot in result.records:
+        require(slot == shot.last + 128 and shot.lost == 0, f"seq {shot.seq} slot")
+
+
+def counters(result):
+    return dict(zip(regs.COUNTERS, result.counters))
+
+
+def read_value(result, address, after=0):
+    for op in result.ops:
+        if op.kind == "R" and op.address == address and op.cycle >= after:
+            return op
+    raise AssertionError(f"no read of 0x{address:x} after {after}")
+
+
+# ------------------------------------------------------------------------------
+# smoke: a few ordinary shots
+# ------------------------------------------------------------------------------
+def case_smoke(build, name, seed):
+    scn = Scenario(name, build, 40000, seed)
+    table = gain_table(seed)
+    register_checks(scn)
+    if build == "small":
+        values = profile(build, {regs.GAIN_STEP: 0})
+        start = setup(scn, values, table, True, regs.TABLE_ENTRIES)
+    else:
+        values = profile(build, {regs.GAIN_STEP: 1})
+        start = setup(scn, values, table, False, regs.TABLE_ENTRIES)
+    gate = scn.figures.gate
+    cycle = start
+    for index in range(5):
+        surface = float(scn.rng.uniform(30, gate - 60))
+        scn.trigger(cycle, Wave(surface=surface, nir=0.0 if index == 2 else 800.0, nir_shift=0.4))
+        cycle += 1000 + int(scn.rng.integers(0, 200))
+
+    def checks(result):
+        require_one_record_per_trigger(result)
+        require_surfaces(result)
+        require(result.shots[2].flags & FLAG["SURF_NIR"] == 0, "green surface on shot 2")
+    return complete(scn, checks)
+
+
+# ------------------------------------------------------------------------------
+# pulses_in_air: 500 kHz with two to three shots in air
+# ------------------------------------------------------------------------------
+def case_pulses_in_air(build, name, seed):
+    large = build == "large"
+    scn = Scenario(name, build, 40000, seed)
+    delay = 7200 if large else 6200
+    # Tracking on: no tracker value exists yet, so GATE_DELAY places every gate
+    values = profile(build, {regs.GATE_DELAY: delay, regs.TRACK_CTRL: 6 << 8 | 1})
+    start = setup(scn, values, gain_table(seed))
+    gate = scn.figures.gate
+    waves = [
+        Wave(kind="empty"),
+        Wave(kind="noise"),
+        Wave(kind="full"),
+        Wave(kind="clipped", surface=gate * 0.4),
+        Wave(surface=gate * 0.55),
+        Wave(surface=gate * 0.3, nir=0.0),
+        Wave(surface=gate * 0.7, invalid=[(scn.figures.nir - 1, 40)]),
+        Wave(surface=gate * 0.2, invalid=[(0, -3)]),
+        Wave(surface=gate * 0.8, sigma=2.5),
+    ]
+    count = 12 if large else 14
+    for index in range(count):
+        wave = waves[index % len(waves)]
+        if wave.kind == "ordinary":
+            wave = Wave(**{**wave.__dict__, "surface": wave.surface + scn.rng.uniform(-20, 20)})
+        scn.trigger(start + 768 * index, wave)
+
+    def checks(result):
+        require_one_record_per_trigger(result)
+        require_surfaces(result)
+        in_air = max(sum(1 for other in result.shots if other.trigger <= shot.trigger <= other.last)
+                     for shot in result.shots)
+        require(in_air >= 3, f"{in_air} shots in air")
+        by_kind = {}
+        for shot in result.shots:
+            by_kind.setdefault(shot.wave.kind, []).append(shot)
+        for shot in by_kind["empty"] + by_kind["full"]:
+            require(shot.flags & FLAG["NO_SURFACE"], f"seq {shot.seq}: no surface expected")
+        for shot in by_kind["clipped"]:
+            require(shot.flags & FLAG["SURF_CLIPPED"], f"seq {shot.seq}: clipped surface")
+        require(all(s.placed_delay == delay for s in result.shots), "placed with GATE_DELAY")
+        invalid = [s for s in result.shots if s.wave.invalid]
+        require(all(s.flags & FLAG["SAMPLE_INVALID"] for s in invalid), "invalid flags")
+    return complete(scn, checks)
+
+
+# ------------------------------------------------------------------------------
+# overflow: the output queue fills during a stall
+# ------------------------------------------------------------------------------
+def case_overflow(build, name, seed):
+    large = build == "large"
+    scn = Scenario(name, build, 40000, seed)
+    spacing = 700 if large else 400
+    dropped = 2 if large else 18
+    values = profile(build)
+    start = setup(scn, values, gain_table(seed))
+    gate = scn.figures.gate
+    total = 16 + dropped + 3
+    for index in range(total):
+        scn.trigger(start + spacing * index,
+                    Wave(surface=float(scn.rng.uniform(40, gate - 60))))
+    slots = [shot.slot for shot in run(scn).shots]
+    # The last dropped record sees a transfer in cycle T - 1, with 16 held
+    scn.stall(slots[0] - 5, slots[15 + dropped] - 2)
+
+    def checks(result):
+        counted = counters(result)
+        require(counted["DROPPED"] == dropped, "dropped count")
+        fates = [shot.fate for shot in result.shots]
+        require(all(f.startswith("dropped") for f in fates[16:16 + dropped]), "dropped shots")
+        after = result.shots[16 + dropped]
+        require(after.lost == dropped and after.flags & FLAG["LOST"], "LOST on the next record")
+        require(unpack_record(after.record)["LOST"] == min(dropped, 15), "LOST field")
+    return complete(scn, checks)
+
+
+# ------------------------------------------------------------------------------
+# overrun: triggers faster than the shot queue drains
+# ------------------------------------------------------------------------------
+def queue_full(result, cycle, depth):
+    held = [s for s in result.shots if s.trigger < cycle and s.last is not None and s.last >= cycle]
+    return len(held) >= depth
+
+
+def case_overrun(build, name, seed):
+    large = build == "large"
+    scn = Scenario(name, build, 60000, seed)
+    spacing = 200 if large else 120
+    count = 16 if large else 12
+    values = profile(build)
+    start = setup(scn, values, gain_table(seed))
+    gate = scn.figures.gate
+    for index in range(count):
+        scn.trigger(start + spacing * index, Wave(surface=float(scn.rng.uniform(40, gate - 60))))
+    first = run(scn)
+    # Overruns placed 7 and 8 cycles before a slot while the queue is full
+    depth = scn.figures.queue
+    edge_overruns = []
+    leads = [7, 8]
+    for shot in first.shots:
+        if not leads:
+            break
+        cycle = shot.slot - leads[0]
+        clash = any(abs(cycle - other) < 8 for other in scn.trigger_cycles)
+        if not clash and queue_full(first, cycle, depth):
+            scn.trigger(cycle, t0=False)
+            edge_overruns.append((cycle, shot.seq, leads.pop(0)))
+    last = max(s.slot for s in first.shots)
+    scn.trigger(last + 300, Wave(surface=gate / 2))
+
+    def checks(result):
+        counted = counters(result)
+        require(counted["OVERRUNS"] >= 3, "overruns")
+        require(counted["DEFERRED"] >= 3, "deferred gates")
+        require(counted["RECORDS"] == counted["TRIGGERS"], "a record per accepted trigger")
+        require(sum(shot.lost for shot in result.shots) == counted["OVERRUNS"], "every loss reported")
+        require(len(edge_overruns) == 2, f"edge overruns {edge_overruns}")
+        over = {cycle for _, cycle in result.overruns}
+        for cycle, seq, lead in edge_overruns:
+            require(cycle in over, f"overrun at {cycle}")
+            # Counted toward the first record with T >= c + 8
+            taker = next(s for s in result.shots if s.record is not None and s.slot >= cycle + 8)
+            require(taker.seq > seq if lead == 7 else taker.seq == seq, "overrun lead")
+        require(result.shots[-1].lost == 0 and result.shots[-1].deferral == 0, "last shot clean")
+    return complete(scn, checks)
+
+
+# ------------------------------------------------------------------------------
+# missing_t0: no crossing, crossing rules and searches ended by a trigger
+# ------------------------------------------------------------------------------
+def case_missing_t0(build, name, seed):
+    large = build == "large"
+    scn = Scenario(name, build, 60000, seed)
+    values = profile(build, {regs.T0_WINDOW: 2 | 6 << 16, regs.T0_NOMINAL: 13})
+    start = setup(scn, values, gain_table(seed))
+    gate = scn.figures.gate
+    spacing = 900 if large else 600
+    h = values[regs.T0_THRESHOLD]
+
+    def wave():
+        return Wave(surface=float(scn.rng.uniform(40, gate - 60)))
+
+    cycle = start
+    expect_missing = []
+
+    # No pulse, a pulse below threshold, a level already high before the window
+    scn.trigger(cycle, wave(), t0=False)
+    expect_missing.append(True)
+    cycle += spacing
+    scn.trigger(cycle, wave(), t0_peak=h - 300)
+    expect_missing.append(True)
+    cycle += spacing
+    scn.trigger(cycle, wave(), t0=False)
+    scn.t0_values(4 * (cycle + 1) + 3, [h + 500] * 30)
+    expect_missing.append(True)
+    cycle += spacing
+    # Crossing at the first window sample, the sample before in the cycle before
+    scn.trigger(cycle, wave(), t0=False)
+    scn.t0_values(4 * (cycle + 1), [0, 0, 0, 10, 2600, 3000, 2000, 900, 0])
+    expect_missing.append(False)
+    cycle += spacing
+    # Exactly at threshold: fraction 0
+    scn.trigger(cycle, wave(), t0=False)
+    scn.t0_values(4 * (cycle + 4), [h - 1, h, h + 900, 1000, 0])
+    expect_missing.append(False)
+    cycle += spacing
+    # t0_valid low in the cycle of the rising edge
+    scn.trigger(cycle, wave(), t0_delay=3, t0_shift=3.0)
+    scn.case.t0_valid[cycle + 3] = False
+    expect_missing.append(False)
+    cycle += spacing
+    # Crossing at the last sample of the window, then one just after it
+    scn.trigger(cycle, wave(), t0=False)
+    scn.t0_values(4 * (cycle + 7) + 2, [700, 3100, 3300, 1500, 0])
+    expect_missing.append(False)
+    cycle += spacing
+    scn.trigger(cycle, wave(), t0=False)
+    scn.t0_values(4 * (cycle + 8), [3100, 3300, 1500, 0])
+    expect_missing.append(True)
+    cycle += spacing
+
+    # Long window: searches ended by the next trigger
+    long_window = 1000 if large else 700
+    delay = 4000 if large else 2400
+    scn.next_op = max(scn.next_op, cycle - 400)
+    scn.write(regs.T0_WINDOW, 1 | long_window << 16)
+    scn.write(regs.GATE_DELAY, delay)
+    scn.write(regs.CTRL, regs.CTRL_ENABLE | regs.CTRL_COMMIT)
+    scn.read(regs.STATUS)
+    cycle = max(cycle, scn.next_op + 20)
+    # Ended by the next trigger with no crossing
+    scn.trigger(cycle, wave(), t0=False)
+    expect_missing.append(True)
+    cycle += spacing
+    # Crossing in the cycle of the next trigger: still found
+    scn.trigger(cycle, wave(), t0=False)
+    scn.t0_values(4 * (cycle + spacing) + 1, [200, 2500, 3500, 0])
+    expect_missing.append(False)
+    cycle += spacing
+    # No crossing up to the next trigger, whose pulse crosses in the first
+    # cycle of its own window: the earlier search is ended as missing
+    scn.trigger(cycle, wave(), t0=False)
+    expect_missing.append(True)
+    cycle += spacing
+    scn.trigger(cycle, wave(), t0=False)
+    scn.t0_values(4 * (cycle + 1) - 1, [0, 2900, 3400, 2500, 600, 0])
+    expect_missing.append(False)
+    cycle += spacing
+    scn.trigger(cycle, wave())
+    expect_missing.append(False)
+
+    def checks(result):
+        missing = [shot.t0_missing for shot in result.shots]
+        require(missing == expect_missing, f"missing T0 {missing}")
+        require(all(bool(shot.flags & FLAG["T0_MISSING"]) == shot.t0_missing
+                     for shot in result.shots), "T0_MISSING flags")
+        require(result.shots[4].t0_fraction == 0, "fraction 0 at threshold")
+        ended = result.shots[8]
+        require(ended.decision == result.shots[9].trigger, "search ended by the next trigger")
+        found = result.shots[9]
+        require(found.decision == result.shots[10].trigger and not found.t0_missing,
+                "crossing in the cycle of the next trigger")
+        require_one_record_per_trigger(result)
+    return complete(scn, checks)
+
+
+# ------------------------------------------------------------------------------
+# early_trigger: triggers before the previous gate closes
+# ------------------------------------------------------------------------------
+def exact_t0(scn, cycle, wave, lane=2):
+    """Trigger with its T0 crossing at sample lane of cycle + 3."""
+    scn.trigger(cycle, wave, t0=False)
+    values = [0, 0, 0, 0]
+    values[lane:] = [3000] * (4 - lane)
+    scn.t0_values(4 * (cycle + 3), values + [3200, 2000, 500, 0])
+
+
+def case_early_trigger(build, name, seed):
+    large = build == "large"
+    scn = Scenario(name, build, 60000, seed)
+    delay = 800 if large else 600
+    values = profile(build, {regs.GATE_DELAY: delay})
+    start = setup(scn, values, gain_table(seed))
+    gate = scn.figures.gate
+    # G = 4 (c + 3) + 2 + D, so the gate's first cycle is c + 3 + (2 + D) // 4
+    lead = 3 + (2 + delay) // 4
+
+    def wave(bin_=None):
+        return Wave(surface=bin_ if bin_ is not None else float(scn.rng.uniform(40, gate - 60)))
+
+    exact_t0(scn, start, wave())
+    exact_t0(scn, start + (300 if large else 150), wave(gate * 0.25))
+    last = run(scn).shots[-1].last
+    # Spacing rule exactly met, then missed by one cycle
+    exact_t0(scn, last + 128 - lead, wave())
+    last = run(scn).shots[-1].last
+    exact_t0(scn, last + 127 - lead, wave())
+    last = run(scn).shots[-1].last
+    # Two triggers inside one gate
+    exact_t0(scn, last - 300, wave(gate * 0.1))
+    exact_t0(scn, last - 100, wave(gate * 0.05))
+    last = run(scn).shots[-1].last
+    exact_t0(scn, last + 400, wave())
+
+    def checks(result):
+        deferrals = [shot.deferral for shot in result.shots]
+        require(deferrals[0] == 0 and deferrals[1] > 0, f"deferrals {deferrals}")
+        require(deferrals[2] == 0 and deferrals[3] == 1, f"spacing edge {deferrals}")
+        require(deferrals[4] > 0 and deferrals[5] > 0 and deferrals[6] == 0, f"deferrals {deferrals}")
+        for shot in result.shots:
+            require(bool(shot.flags & FLAG["DEFERRED"]) == (shot.deferral > 0), "DEFERRED flag")
+            require(shot.placed_delay == delay + 4 * shot.deferral, "placed delay")
+        require_one_record_per_trigger(result)
+    return complete(scn, checks)
+
+
+# ------------------------------------------------------------------------------
+# edge_start: surfaces at the first and last bins
+# ------------------------------------------------------------------------------
+def case_edge_start(build, name, seed):
+    scn = Scenario(name, build, 60000, seed)
+    values = profile(build)
+    start = setup(scn, values, gain_table(seed))
+    gate = scn.figures.gate
+    waves = [
+        Wave(surface=-1.0),
+        Wave(surface=0.5, nir=0.0),
+        # A return peaking past the gate rises to the last bin only over an
+        # undershoot, because the filter sees zeros beyond the gate
+        Wave(surface=gate + 1.0, green=800.0, extra=[(gate - 5.0, -250.0, -250.0, 2.0)]),
+        Wave(surface=gate + 1.0, green=800.0, nir=0.0, extra=[(gate - 5.0, -250.0, 0.0, 2.0)]),
+        Wave(surface=gate / 2),
+        Wave(kind="clipped", surface=1.5),
+        Wave(surface=gate - 30.0),
+    ]
+    for index, wave in enumerate(waves):
+        scn.trigger(start + 1000 * index, wave)
+
+    def checks(result):
+        shots = result.shots
+        for index in (0, 1, 2, 3, 5):
+            require(shots[index].flags & FLAG["SURF_EDGE"], f"seq {index}: SURF_EDGE")
+        require(reported(shots[0]).start == 0 and shots[0].flags & FLAG["SURF_NIR"], "NIR at bin 0")
+        require(reported(shots[1]).start == 0 and not shots[1].flags & FLAG["SURF_NIR"],
+                "green at bin 0")
+        require(reported(shots[2]).peak == gate - 1 and reported(shots[2]).fraction == 0,
+                "peak at the last bin")
+        require(reported(shots[3]).peak == gate - 1, "green peak at the last bin")
+        require(shots[5].flags & FLAG["SURF_CLIPPED"], "clipped at the start")
+        for index in (4, 6):
+            require(not shots[index].flags & FLAG["SURF_EDGE"], f"seq {index}: no edge")
+        require_one_record_per_trigger(result)
+    return complete(scn, checks)
+
+
+# ------------------------------------------------------------------------------
+# reset_mid: reset with records in the queue and shots in flight
+# ------------------------------------------------------------------------------
+def case_reset_mid(build, name, seed):
+    large = build == "large"
+    scn = Scenario(name, build, 60000, seed)
+    delay = 7200 if large else 6200
+    values = profile(build, {regs.GATE_DELAY: delay})
+    step_entries = entries_for(values, build)
+    # Bank 1 with one table, then bank 0 with another: bank 0 is active
+    # before the reset and keeps its contents through it
+    scn.load_gain(gain_table(seed), step_entries)
+    scn.write(regs.CTRL, regs.CTRL_COMMIT)
+    scn.skip(40)
+    scn.read(regs.STATUS)
+    start = setup(scn, values, gain_table(seed + 1, 3000, 9000))
+    gate = scn.figures.gate
+    for index in range(6):
+        scn.trigger(start + 768 * index, Wave(surface=float(scn.rng.uniform(40, gate - 60))))
+    shots = run(scn).shots
+    # Records 0 to 2 are held in the queue, shot 3 is between gate end and slot
+    reset_at = shots[3].last + 60
+    length = 5
+    scn.stall(shots[0].slot - 3, reset_at + 2)
+    scn.reset(reset_at, length)
+    first = reset_at + length + 2
+    # A trigger level already high when the reset ends, and an access in the
+    # first working cycle
+    scn.trigger(first - 3, width=10, t0=False)
+    scn.next_op = first
+    scn.write(regs.GATE_DELAY, delay, resp=regs.OKAY)
+    scn.read(regs.STATUS)
+    scn.read(regs.SEQ_NEXT)
+    scn.read(regs.GATE_DELAY)
+    scn.read(regs.COUNTER_BASE)
+    scn.read(regs.CTRL)
+    scn.settings(values)
+    scn.write(regs.CTRL, regs.CTRL_COMMIT)
+    scn.skip(40)
+    scn.read(regs.STATUS)
+    scn.write(regs.CTRL, regs.CTRL_ENABLE)
+    resume = scn.next_op + 40
+    for index in range(5):
+        scn.trigger(resume + 768 * index, Wave(surface=float(scn.rng.uniform(40, gate - 60))))
+
+    def checks(result):
+        before = [s for s in result.shots if s.trigger < reset_at]
+        after = [s for s in result.shots if s.trigger > reset_at]
+        require(all(s.fate.startswith("in queue at reset") for s in before[:3]), "queue lost")
+        require(any(s.fate.startswith("lost by reset") and s.last < reset_at for s in before),
+                "a shot between gate end and slot")
+        require(len(after) == 5 and after[0].seq == 0, "sequence numbers restart")
+        require(all(s.gen == 1 for s in after), "generation restarts")
+        status = read_value(result, regs.STATUS, first)
+        require(status.expect & 0xFFFF == regs.STATUS_IDLE, "STATUS after reset")
+        require(read_value(result, regs.SEQ_NEXT, first).expect == 0, "first-cycle trigger ignored")
+        require(sum(1 for _, _, s in result.records if s.trigger > reset_at) == 5,
+                "records after the reset")
+    return complete(scn, checks)
+
+
+# ------------------------------------------------------------------------------
+# commit_refused: settings refused between COMMIT and step 1
+# ------------------------------------------------------------------------------
+def case_commit_refused(build, name, seed):
+    large = build == "large"
+    scn = Scenario(name, build, 60000, seed)
+    spacing = 1000 if large else 800
+    values = profile(build)
+    start = setup(scn, values, gain_table(seed))
+    gate = scn.figures.gate
+
+    def wave():
+        return Wave(surface=float(scn.rng.uniform(40, gate - 100)))
+
+    for index in range(2):
+        scn.trigger(start + spacing * index, wave())
+    # Set A, COMMIT, then B's GATE_DELAY before the next trigger
+    scn.next_op = start + spacing + 60
+    scn.write(regs.GATE_DELAY, 1600, resp=regs.OKAY)
+    scn.write(regs.T0_NOMINAL, 20, resp=regs.OKAY)
+    scn.write(regs.SURF_WINDOW, 12, resp=regs.OKAY)
+    scn.write(regs.CTRL, regs.CTRL_ENABLE | regs.CTRL_COMMIT, resp=regs.OKAY)
+    scn.read(regs.STATUS)
+    scn.write(regs.GATE_DELAY, 2000, resp=regs.SLVERR)
+    scn.write(regs.FILT_SHIFT, 0, resp=regs.SLVERR)
+    scn.write(regs.GAIN_TABLE + 8, 0x12345678, resp=regs.SLVERR)
+    scn.write(regs.CTRL, regs.CTRL_ENABLE | regs.CTRL_COMMIT, resp=regs.OKAY)
+    scn.read(regs.STATUS)
+    scn.write(regs.STATUS, regs.STATUS_ERR, resp=regs.OKAY)
+    scn.read(regs.STATUS)
+    scn.write(regs.CTRL, 0, resp=regs.OKAY)
+    scn.read(regs.CTRL)
+    scn.write(regs.CTRL, regs.CTRL_ENABLE, resp=regs.OKAY)
+    scn.read(regs.GATE_DELAY)
+    scn.read(regs.FILT_SHIFT)
+    pending_end = scn.next_op
+    trigger_a = start + 2 * spacing
+    require(pending_end + 10 < trigger_a, "pending window before the next trigger")
+    scn.trigger(trigger_a, wave())
+    # Between step 1 and step 2
+    scn.next_op = trigger_a + 20
+    scn.read(regs.STATUS)
+    scn.write(regs.GAIN_TABLE, 0x10001000, resp=regs.SLVERR)
+    scn.trigger(start + 3 * spacing, wave())
+    # After step 2: B, and a new gain table in the other bank
+    scn.next_op = start + 3 * spacing + 100
+    scn.read(regs.STATUS)
+    scn.write(regs.GATE_DELAY, 2000, resp=regs.OKAY)
+    scn.load_gain(gain_table(seed + 5, 5000, 7000), entries_for(values, build))
+    scn.read(regs.STATUS)
+    scn.write(regs.CTRL, regs.CTRL_ENABLE | regs.CTRL_COMMIT, resp=regs.OKAY)
+    table_commit = scn.next_op
+    index = 4
+    while start + spacing * index < table_commit + 40:
+        scn.trigger(start + spacing * index, wave())
+        index += 1
+    scn.trigger(start + spacing * index, wave())
+    scn.trigger(start + spacing * (index + 1), wave())
+    # Settings alone: the table stays in its bank
+    scn.next_op = start + spacing * (index + 1) + 200
+    scn.write(regs.GATE_DELAY, 1000, resp=regs.OKAY)
+    scn.write(regs.CTRL, regs.CTRL_ENABLE | regs.CTRL_COMMIT, resp=regs.OKAY)
+    scn.trigger(start + spacing * (index + 2) + 100, wave())
+    scn.trigger(start + spacing * (index + 3) + 100, wave())
+    scn.skip(3000)
+    scn.read(regs.STATUS)
+    b_shot = index
+
+    def checks(result):
+        shots = result.shots
+        delays = [shot.bound_delay for shot in shots]
+        require(delays[:2] == [1200, 1200] and delays[2] == 1600, f"delays {delays}")
+        require(shots[2].marked and shots[2].gen == shots[1].gen + 1, "set A at step 1")
+        require(delays[b_shot] == 2000 and shots[b_shot].marked, "set B")
+        require(delays[-1] == 1000 and delays[-2] == 1000, "settings-only commit")
+        status = read_value(result, regs.STATUS, table_commit + 2000)
+        require(status.expect & regs.STATUS_GAIN_BANK == 0, "table swapped back to bank 0")
+        require(not status.expect & regs.STATUS_GAIN_PENDING, "no pending table")
+        require_one_record_per_trigger(result)
+    return complete(scn, checks)
+
+
+# ------------------------------------------------------------------------------
+# deferred_n1: deferral by the binding rule and by spacing, N = 1
+# ------------------------------------------------------------------------------
+def case_deferred_n1(build, name, seed):
+    scn = Scenario(name, build, 80000, seed)
+    values = profile(build, {regs.GATE_DELAY: 94, regs.DELAY_MIN: 40})
+    start = setup(scn, values, gain_table(seed))
+    gate = scn.figures.gate
+    spacing = 1200 if build == "large" else 800
+
+    def wave(bin_):
+        return Wave(surface=bin_)
+
+    # The binding rule exactly met, then missed by one cycle
+    exact_t0(scn, start, wave(300.0))
+    scn.next_op = start + 200
+    scn.write(regs.GATE_DELAY, 93)
+    scn.write(regs.CTRL, regs.CTRL_ENABLE | regs.CTRL_COMMIT)
+    exact_t0(scn, start + spacing, wave(299.0))
+    # Deferred by spacing: the surface sits in the deferred gate
+    exact_t0(scn, start + 2 * spacing, wave(120.0))
+    exact_t0(scn, start + 2 * spacing + 60, wave(250.0))
+    # Delay below DELAY_MIN, lane 0 crossing
+    scn.next_op = start + 3 * spacing
+    scn.write(regs.GATE_DELAY, 20)
+    scn.write(regs.DELAY_MIN, 60)
+    scn.write(regs.CTRL, regs.CTRL_ENABLE | regs.CTRL_COMMIT)
+    exact_t0(scn, start + 4 * spacing, wave(200.0), lane=0)
+    # Placed delay held at 65535 and the range clamped
+    scn.next_op = start + 5 * spacing
+    scn.write(regs.GATE_DELAY, 65535)
+    scn.write(regs.DELAY_MAX, 65535)
+    scn.write(regs.CTRL, regs.CTRL_ENABLE | regs.CTRL_COMMIT)
+    far = start + 6 * spacing
+    exact_t0(scn, far, wave(gate / 2))
+    exact_t0(scn, far + 100, wave(100.0))
+
+    def checks(result):
+        shots = result.shots
+        deferrals = [shot.deferral for shot in shots]
+        require(deferrals[0] == 0 and deferrals[1] == 1, f"binding edge {deferrals}")
+        require(deferrals[3] > 0 and deferrals[4] > 0, f"deferrals {deferrals}")
+        require(shots[4].bound_delay == 60, "clamped to DELAY_MIN")
+        require(shots[6].placed_delay == 0xFFFF and shots[6].deferral > 0, "held placed delay")
+        fields = unpack_record(shots[6].record)
+        require(fields["SURF_RANGE"] == (1 << 24) - 1, "range clamped")
+        for shot in shots[:6]:
+            require(shot.flags & FLAG["FINAL"] and not shot.flags & FLAG["NO_SURFACE"],
+                    f"seq {shot.seq} surface")
+        require_surfaces(result)
+        require_one_record_per_trigger(result)
+    return complete(scn, checks)
+
+
+# ------------------------------------------------------------------------------
+# seq_output: triggers while disabled, skew, counter clear
+# ------------------------------------------------------------------------------
+def case_seq_output(build, name, seed):
+    large = build == "large"
+    scn = Scenario(name, build, 60000, seed)
+    values = profile(build)
+    start = setup(scn, values, gain_table(seed))
+    gate = scn.figures.gate
+    spacing = 1000 if large else 700
+    # Time of day wraps between the fourth and fifth shots
+    scn.case.tod_base = (1 << 64) - (start + 4 * spacing + spacing // 2)
+    skew_channel = 3 if large else 1
+
+    def wave():
+        return Wave(surface=float(scn.rng.uniform(40, gate - 60)))
+
+    cycle = start
+    scn.trigger(cycle, wave())
+    cycle += spacing
+    scn.trigger(cycle, wave())
+    cycle += spacing
+    # Disable taking effect in the cycle of a trigger
+    scn.next_op = cycle - 1
+    scn.write(regs.CTRL, 0)
+    scn.trigger(cycle, wave())
+    # A commit while disabled with a shot in flight completes once it drains
+    scn.write(regs.LANE_OFFSET, 100 | 60 << 16)
+    scn.write(regs.CTRL, regs.CTRL_COMMIT)
+    commit_at = scn.next_op - 4
+    cycle += spacing
+    scn.trigger(cycle, wave())
+    scn.next_op = cycle + 100
+    scn.read(regs.SEQ_NEXT)
+    scn.read(regs.COUNTER_BASE)
+    scn.read(regs.STATUS)
+    cycle += spacing
+    # Enable taking effect in the cycle of a trigger
+    scn.next_op = cycle - 1
+    scn.write(regs.CTRL, regs.CTRL_ENABLE)
+    scn.trigger(cycle, wave())
+    cycle += spacing
+    scn.trigger(cycle, wave(), late=(skew_channel,))
+    cycle += spacing
+    scn.trigger(cycle, wave(), missing=(skew_channel,))
+    cycle += spacing
+    # A level held high is one trigger
+    scn.trigger(cycle, wave(), width=300)
+    scn.next_op = cycle + 600
+    scn.read(regs.SEQ_NEXT)
+    scn.read(regs.COUNTER_BASE + 4 * regs.COUNTERS.index("SKEW"))
+    scn.write(regs.CTRL, regs.CTRL_ENABLE | regs.CTRL_CLEAR)
+    scn.read(regs.COUNTER_BASE)
+    scn.read(regs.COUNTER_BASE + 4 * regs.COUNTERS.index("SKEW"))
+    # Skew on a disabled channel is not flagged
+    mask = ((1 << scn.figures.channels) - 1) & ~(1 << skew_channel)
+    scn.write(regs.CH_ENABLE, mask)
+    scn.write(regs.CTRL, regs.CTRL_ENABLE | regs.CTRL_COMMIT)
+    cycle += spacing
+    scn.trigger(cycle, wave(), missing=(skew_channel,))
+    cycle += spacing
+    scn.trigger(cycle, wave())
+
+    def checks(result):
+        shots = result.shots
+        require([s.seq for s in shots] == list(range(len(shots))), "sequence numbers")
+        require(len(shots) == 8, f"{len(shots)} counted triggers")
+        require(read_value(result, regs.SEQ_NEXT).expect == 2, "SEQ_NEXT while disabled")
+        require(shots[3].flags & FLAG["TRIG_SKEW"] and shots[4].flags & FLAG["TRIG_SKEW"], "skew")
+        require(not shots[6].flags & FLAG["TRIG_SKEW"], "no skew on a disabled channel")
+        idle = [c for c in result.events["idle_commit"] if c > commit_at]
+        require(idle and idle[0] > shots[1].slot, "commit completed after the drain")
+        require(shots[2].gen == shots[1].gen + 1 and not shots[2].marked, "new generation")
+        tods = [unpack_record(s.record)["TOD"] for s in shots]
+        require(tods[0] > tods[-1], "time of day wraps")
+        require_surfaces(result)
+        require_one_record_per_trigger(result)
+    return complete(scn, checks)
+
+
+CASE_TABLE = {
+    "smoke": case_smoke,
+    "pulses_in_air": case_pulses_in_air,
+    "overflow": case_overflow,
+    "overrun": case_overrun,
+    "missing_t0": case_missing_t0,
+    "early_trigger": case_early_trigger,
+    "edge_start": case_edge_start,
+    "reset_mid": case_reset_mid,
+    "commit_refused": case_commit_refused,
+    "deferred_n1": case_deferred_n1,
+    "seq_output": case_seq_output,
+}
+
+
+# ------------------------------------------------------------------------------
+# Main
+# ------------------------------------------------------------------------------
+def all_cases():
+    names = []
+    for stem in CASE_TABLE:
+        for build in BUILDS:
+            names.append((f"{stem}_{build}", stem, build))
+    return names
+
+
+def seed_of(name):
+    return zlib.crc32(name.encode())
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--only", action="append", help="case name, may repeat")
+    parser.add_argument("--list", action="store_true", help="list the case names")
+    parser.add_argument("--out", default=str(CASES), help="output folder")
+    args = parser.parse_args()
+
+    cases = all_cases()
+    if args.list:
+        for name, _, _ in cases:
+            print(name)
+        return 0
+    if args.only:
+        unknown = set(args.only) - {name for name, _, _ in cases}
+        if unknown:
+            parser.error(f"unknown case {sorted(unknown)}")
+        cases = [c for c in cases if c[0] in args.only]
+
+    out = Path(args.out)
+    for name, stem, build in cases:
+        started = time.time()
+        scn, result = CASE_TABLE[stem](build, name, seed_of(name))
+        built = time.time()
+        folder = out / name
+        if folder.exists():
+            shutil.rmtree(folder)
+        casefile.write_case(scn.case, result, folder)
+        size = sum(f.stat().st_size for f in folder.iterdir())
+        timed = time.time()
+        Model(scn.case).run()
+        model_time = time.time() - timed
+        print(f"{name:28s} {scn.case.cycles:7d} cycles {len(result.records):4d} records"
+              f" {size / 1e6:6.2f} MB  model {model_time:5.2f} s  build {built - started:5.1f} s"
+              f"  {counters(result)}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
