@@ -1,0 +1,1 @@
+dv/unit/accum/tb_accum.sv
