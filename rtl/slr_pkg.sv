@@ -8,21 +8,26 @@ package slr_pkg;
   // Build
   // --------------------------------------------------------------------------
 
+  // verilog_format: off
   localparam int unsigned CHANNELS         = slr_build_pkg::NUM_CHANNELS;
   localparam int unsigned NIR_CHANNEL      = slr_build_pkg::NIR_CHANNEL;
   localparam int unsigned GATE_SAMPLES     = slr_build_pkg::GATE_SAMPLES;
   localparam int unsigned MAX_SHOTS        = slr_build_pkg::MAX_SHOTS;
   localparam int unsigned SHOT_QUEUE_DEPTH = slr_build_pkg::SHOT_QUEUE_DEPTH;
+  // verilog_format: on
 
+  // verilog_format: off
   localparam int unsigned BEAT_SAMPLES     = 4;
   localparam int unsigned GATE_BEATS       = GATE_SAMPLES / BEAT_SAMPLES;
   localparam int unsigned GATE_BIN_W       = $clog2(GATE_SAMPLES);
   localparam int unsigned GATE_BEAT_W      = $clog2(GATE_BEATS);
+  // verilog_format: on
 
   // --------------------------------------------------------------------------
   // Shot timing
   // --------------------------------------------------------------------------
 
+  // verilog_format: off
   // Cycles from the bus cycle of the last gate sample to the record
   localparam int unsigned SLOT_CYCLES      = 128;
   // Minimum cycles from one gate's last bus cycle to the next gate's first
@@ -36,11 +41,13 @@ package slr_pkg;
   // the capture end-of-gate pulse in the register unit
   localparam int unsigned GATE_END_LATENCY = 2;
   localparam int unsigned OUT_QUEUE_DEPTH  = 16;
+  // verilog_format: on
 
   // --------------------------------------------------------------------------
   // Widths
   // --------------------------------------------------------------------------
 
+  // verilog_format: off
   localparam int unsigned SAMPLE_W         = 12;
   localparam int unsigned GATE_W           = 13;
   localparam int unsigned SUM_W            = 20;
@@ -82,22 +89,31 @@ package slr_pkg;
   localparam int unsigned RECORD_W         = 256;
   localparam int unsigned NAV_W            = 64;
   localparam int unsigned COUNTER_W        = 32;
+  // verilog_format: on
 
+  // verilog_format: off
   localparam int unsigned NUM_LANES        = 2;
   localparam int unsigned LANE_GREEN       = 0;
   localparam int unsigned LANE_NIR         = 1;
+  // verilog_format: on
 
+  // verilog_format: off
   localparam logic [SAMPLE_W-1:0] FULL_SCALE = '1;
+  // verilog_format: on
 
   // --------------------------------------------------------------------------
   // AXI4-Lite
   // --------------------------------------------------------------------------
 
+  // verilog_format: off
   localparam int unsigned AXIL_ADDR_W      = 13;
   localparam int unsigned AXIL_DATA_W      = 32;
+  // verilog_format: on
 
+  // verilog_format: off
   localparam logic [1:0] AXI_RESP_OKAY     = 2'b00;
   localparam logic [1:0] AXI_RESP_SLVERR   = 2'b10;
+  // verilog_format: on
 
   // --------------------------------------------------------------------------
   // Settings
@@ -105,42 +121,42 @@ package slr_pkg;
 
   // Placement settings, copied into each shot-queue entry at its trigger
   typedef struct packed {
-    logic [GEN_W-1:0]     gen;
-    logic [CHANNELS-1:0]  ch_enable;
-    logic [COUNT_W-1:0]   shots;
-    logic [T0_WIN_W-1:0]  t0_win_start;
-    logic [T0_WIN_W-1:0]  t0_win_len;
-    logic [SAMPLE_W-1:0]  t0_threshold;
-    logic [DELAY_W-1:0]   t0_nominal;
-    logic [DELAY_W-1:0]   gate_delay;
-    logic [DELAY_W-1:0]   delay_min;
-    logic [DELAY_W-1:0]   delay_max;
-    logic                 track_enable;
+    logic [GEN_W-1:0]    gen;
+    logic [CHANNELS-1:0] ch_enable;
+    logic [COUNT_W-1:0]  shots;
+    logic [T0_WIN_W-1:0] t0_win_start;
+    logic [T0_WIN_W-1:0] t0_win_len;
+    logic [SAMPLE_W-1:0] t0_threshold;
+    logic [DELAY_W-1:0]  t0_nominal;
+    logic [DELAY_W-1:0]  gate_delay;
+    logic [DELAY_W-1:0]  delay_min;
+    logic [DELAY_W-1:0]  delay_max;
+    logic                track_enable;
   } place_set_t;
 
   // Processing settings, read from the active copy
   typedef struct packed {
-    logic [CHANNELS-1:0]                             ch_enable;
-    logic [CHANNELS-1:0][WEIGHT_W-1:0]               weight;
-    logic [SHIFT_W-1:0]                              combine_shift;
-    logic [GAIN_W-1:0]                               nir_gain;
-    logic [1:0]                                      gain_step;
-    logic [NUM_LANES-1:0][SHIFT_W-1:0]               filt_shift;
-    logic [NUM_LANES-1:0][TAPS-1:0][COEF_W-1:0]      coef;
-    logic [NUM_LANES-1:0][FACTOR_W-1:0]              surf_factor;
-    logic [WINDOW_W-1:0]                             surf_window;
-    logic [NUM_LANES-1:0][OFFSET_W-1:0]              lane_offset;
-    logic [BLANK_W-1:0]                              bot_blank;
-    logic [FACTOR_W-1:0]                             bot_factor;
-    logic [WIDTH_W-1:0]                              bot_width_min;
-    logic [WIDTH_W-1:0]                              bot_width_max;
-    logic [CONF_W-1:0]                               bot_conf_min;
-    logic [7:0]                                      shallow_limit;
-    logic [1:0]                                      decay_step;
-    logic [INDEX_W-1:0]                              group_index;
-    logic [POS_W-1:0]                                track_target;
-    logic [DELAY_W-1:0]                              track_step;
-    logic [HOLD_W-1:0]                               track_hold;
+    logic [CHANNELS-1:0]                        ch_enable;
+    logic [CHANNELS-1:0][WEIGHT_W-1:0]          weight;
+    logic [SHIFT_W-1:0]                         combine_shift;
+    logic [GAIN_W-1:0]                          nir_gain;
+    logic [1:0]                                 gain_step;
+    logic [NUM_LANES-1:0][SHIFT_W-1:0]          filt_shift;
+    logic [NUM_LANES-1:0][TAPS-1:0][COEF_W-1:0] coef;
+    logic [NUM_LANES-1:0][FACTOR_W-1:0]         surf_factor;
+    logic [WINDOW_W-1:0]                        surf_window;
+    logic [NUM_LANES-1:0][OFFSET_W-1:0]         lane_offset;
+    logic [BLANK_W-1:0]                         bot_blank;
+    logic [FACTOR_W-1:0]                        bot_factor;
+    logic [WIDTH_W-1:0]                         bot_width_min;
+    logic [WIDTH_W-1:0]                         bot_width_max;
+    logic [CONF_W-1:0]                          bot_conf_min;
+    logic [7:0]                                 shallow_limit;
+    logic [1:0]                                 decay_step;
+    logic [INDEX_W-1:0]                         group_index;
+    logic [POS_W-1:0]                           track_target;
+    logic [DELAY_W-1:0]                         track_step;
+    logic [HOLD_W-1:0]                          track_hold;
   } proc_set_t;
 
   // --------------------------------------------------------------------------
@@ -148,66 +164,64 @@ package slr_pkg;
   // --------------------------------------------------------------------------
 
   typedef struct packed {
-    logic [SEQ_W-1:0]     seq;
-    logic [TOD_W-1:0]     tod;
-    logic [K_W-1:0]       k;
-    logic [COUNT_W-1:0]   shots;
-    logic [GEN_W-1:0]     gen;
-    logic [FRAC_W-1:0]    t0_frac;
-    logic [DELAY_W-1:0]   delay;
-    logic [DELAY_W-1:0]   bound_delay;
-    logic                 t0_missing;
-    logic                 deferred;
-    logic                 trig_skew;
-    logic                 sample_invalid;
+    logic [SEQ_W-1:0]   seq;
+    logic [TOD_W-1:0]   tod;
+    logic [K_W-1:0]     k;
+    logic [COUNT_W-1:0] shots;
+    logic [GEN_W-1:0]   gen;
+    logic [FRAC_W-1:0]  t0_frac;
+    logic [DELAY_W-1:0] delay;
+    logic [DELAY_W-1:0] bound_delay;
+    logic               t0_missing;
+    logic               deferred;
+    logic               trig_skew;
+    logic               sample_invalid;
   } shot_info_t;
 
   typedef struct packed {
-    shot_info_t                        info;
-    logic [CHANNELS-1:0][NOISE_W-1:0]  noise;
+    shot_info_t                       info;
+    logic [CHANNELS-1:0][NOISE_W-1:0] noise;
   } shot_desc_t;
 
   typedef struct packed {
-    logic [COUNT_W-1:0]                    count;
-    logic [CHANNELS-1:0][NOISE_SUM_W-1:0]  noise_sum;
+    logic [COUNT_W-1:0]                   count;
+    logic [CHANNELS-1:0][NOISE_SUM_W-1:0] noise_sum;
   } acc_desc_t;
 
-  typedef struct packed {
-    logic [NUM_LANES-1:0][LANE_NOISE_W-1:0] noise;
-  } lane_desc_t;
+  typedef struct packed {logic [NUM_LANES-1:0][LANE_NOISE_W-1:0] noise;} lane_desc_t;
 
   // --------------------------------------------------------------------------
   // Gate beats
   // --------------------------------------------------------------------------
 
   typedef struct packed {
-    logic                                                first;
-    logic                                                last;
-    logic [CHANNELS-1:0][BEAT_SAMPLES-1:0][GATE_W-1:0]   sample;
-    logic [CHANNELS-1:0][BEAT_SAMPLES-1:0]               clip;
+    logic                                                      first;
+    logic                                                      last;
+    logic [CHANNELS-1:0][BEAT_SAMPLES-1:0][GATE_W-1:0] sample;
+    logic [CHANNELS-1:0][BEAT_SAMPLES-1:0]                     clip;
   } cap_beat_t;
 
   typedef struct packed {
-    logic                                                first;
-    logic                                                last;
-    logic [CHANNELS-1:0][BEAT_SAMPLES-1:0][SUM_W-1:0]    sum;
-    logic [CHANNELS-1:0][BEAT_SAMPLES-1:0]               clip;
+    logic                                             first;
+    logic                                             last;
+    logic [CHANNELS-1:0][BEAT_SAMPLES-1:0][SUM_W-1:0] sum;
+    logic [CHANNELS-1:0][BEAT_SAMPLES-1:0]            clip;
   } acc_beat_t;
 
   typedef struct packed {
-    logic                                                first;
-    logic                                                last;
-    logic [NUM_LANES-1:0][BEAT_SAMPLES-1:0][LANE_W-1:0]  sample;
-    logic [NUM_LANES-1:0][BEAT_SAMPLES-1:0]              clip;
-    logic [BEAT_SAMPLES-1:0][GAIN_W-1:0]                 green_gain;
+    logic                                                       first;
+    logic                                                       last;
+    logic [NUM_LANES-1:0][BEAT_SAMPLES-1:0][LANE_W-1:0] sample;
+    logic [NUM_LANES-1:0][BEAT_SAMPLES-1:0]                     clip;
+    logic [BEAT_SAMPLES-1:0][GAIN_W-1:0]                        green_gain;
   } lane_beat_t;
 
   typedef struct packed {
-    logic                                                first;
-    logic                                                last;
-    logic [NUM_LANES-1:0][BEAT_SAMPLES-1:0][FILT_W-1:0]  sample;
-    logic [NUM_LANES-1:0][BEAT_SAMPLES-1:0]              clip;
-    logic [BEAT_SAMPLES-1:0][GAIN_W-1:0]                 green_gain;
+    logic                                                       first;
+    logic                                                       last;
+    logic [NUM_LANES-1:0][BEAT_SAMPLES-1:0][FILT_W-1:0] sample;
+    logic [NUM_LANES-1:0][BEAT_SAMPLES-1:0]                     clip;
+    logic [BEAT_SAMPLES-1:0][GAIN_W-1:0]                        green_gain;
   } filt_beat_t;
 
   // --------------------------------------------------------------------------
@@ -215,51 +229,64 @@ package slr_pkg;
   // --------------------------------------------------------------------------
 
   typedef struct packed {
-    logic                        found;
-    logic [BIN_W-1:0]            bin;
-    logic signed [FRAC_W:0]      frac;
-    logic [POS_W-1:0]            pos;
-    logic [FILT_W-1:0]           amp;
-    logic [WIDTH_W-1:0]          width;
-    logic                        clipped;
-    logic                        edge_hit;
+    logic                   found;
+    logic [BIN_W-1:0]       bin;
+    logic signed [FRAC_W:0] frac;
+    logic [POS_W-1:0]       pos;
+    logic [FILT_W-1:0]      amp;
+    logic [WIDTH_W-1:0]     width;
+    logic                   clipped;
+    logic                   edge_hit;
   } surf_lane_t;
 
   typedef struct packed {
-    surf_lane_t [NUM_LANES-1:0]  lane;
-    logic                        use_nir;
+    surf_lane_t [NUM_LANES-1:0] lane;
+    logic                       use_nir;
   } surf_result_t;
 
+  // What the record of a gate takes from the accumulator. A record with
+  // sum_record clear is a single-shot record: one shot, its own fraction and
+  // its placed delay.
   typedef struct packed {
-    logic                        valid;
-    logic [DELAY_W-1:0]          delay;
+    logic               final_shot;
+    logic               sum_record;
+    logic               saturated;
+    logic [COUNT_W-1:0] count;
+    logic [FRAC_W-1:0]  t0_frac;
+    logic [DELAY_W-1:0] delay;
+  } acc_result_t;
+
+  typedef struct packed {
+    logic               valid;
+    logic [DELAY_W-1:0] delay;
   } track_t;
 
   typedef struct packed {
-    logic                        trig_accepted;
-    logic                        trig_overrun;
-    logic                        t0_missing;
-    logic                        deferred;
-    logic                        trig_skew;
-    logic                        sample_invalid;
+    logic trig_accepted;
+    logic trig_overrun;
+    logic t0_missing;
+    logic deferred;
+    logic trig_skew;
+    logic sample_invalid;
   } cap_events_t;
 
   typedef struct packed {
-    logic                        req;
-    logic                        we;
-    logic [TABLE_ADDR_W-1:0]     addr;
-    logic [AXIL_DATA_W-1:0]      wdata;
+    logic                    req;
+    logic                    we;
+    logic [TABLE_ADDR_W-1:0] addr;
+    logic [AXIL_DATA_W-1:0]  wdata;
   } table_req_t;
 
   typedef struct packed {
-    logic                        ack;
-    logic [AXIL_DATA_W-1:0]      rdata;
+    logic                   ack;
+    logic [AXIL_DATA_W-1:0] rdata;
   } table_rsp_t;
 
   // --------------------------------------------------------------------------
   // Record
   // --------------------------------------------------------------------------
 
+  // verilog_format: off
   localparam int unsigned FLAG_NO_SURFACE     = 0;
   localparam int unsigned FLAG_SURF_NIR       = 1;
   localparam int unsigned FLAG_SURF_CLIPPED   = 2;
@@ -276,26 +303,27 @@ package slr_pkg;
   localparam int unsigned FLAG_LOST           = 13;
   localparam int unsigned FLAG_FINAL          = 14;
   localparam int unsigned FLAGS_W             = 16;
+  // verilog_format: on
 
   // Field order is most significant first; bit positions are in the
   // record layout table of the interface specification.
   typedef struct packed {
-    logic signed [15:0]    horiz_mm;
-    logic [15:0]           depth_mm;
-    logic [CONF_W-1:0]     conf;
-    logic [WIDTH_W-1:0]    bot_width;
-    logic [15:0]           bot_amp;
-    logic [17:0]           water_path;
-    logic [WIDTH_W-1:0]    surf_width;
-    logic [15:0]           surf_amp;
-    logic [23:0]           surf_range;
-    logic [COUNT_W-1:0]    count;
-    logic [K_W-1:0]        k;
-    logic [LOST_W-1:0]     lost;
-    logic [GEN_W-1:0]      gen;
-    logic [FLAGS_W-1:0]    flags;
-    logic [TOD_W-1:0]      tod;
-    logic [SEQ_W-1:0]      seq;
+    logic signed [15:0] horiz_mm;
+    logic [15:0]        depth_mm;
+    logic [CONF_W-1:0]  conf;
+    logic [WIDTH_W-1:0] bot_width;
+    logic [15:0]        bot_amp;
+    logic [17:0]        water_path;
+    logic [WIDTH_W-1:0] surf_width;
+    logic [15:0]        surf_amp;
+    logic [23:0]        surf_range;
+    logic [COUNT_W-1:0] count;
+    logic [K_W-1:0]     k;
+    logic [LOST_W-1:0]  lost;
+    logic [GEN_W-1:0]   gen;
+    logic [FLAGS_W-1:0] flags;
+    logic [TOD_W-1:0]   tod;
+    logic [SEQ_W-1:0]   seq;
   } record_t;
 
 endpackage

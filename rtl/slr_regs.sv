@@ -51,7 +51,9 @@ module slr_regs
     output table_req_t regs_gain_table_req,
     input  table_rsp_t gain_regs_table_rsp,
 
-    // Surface
+    // Accumulator and surface
+    input logic         accum_regs_valid,
+    input acc_result_t  accum_regs_result,
     input logic         surf_regs_valid,
     input surf_result_t surf_regs_result
 );
@@ -210,6 +212,8 @@ module slr_regs
       .capture_regs_gate_end  (capture_regs_gate_end),
       .capture_regs_shot      (capture_regs_shot),
       .capture_regs_overrun   (capture_regs_events.trig_overrun),
+      .accum_regs_valid       (accum_regs_valid),
+      .accum_regs_result      (accum_regs_result),
       .surf_regs_valid        (surf_regs_valid),
       .surf_regs_result       (surf_regs_result),
       .m_rec_tvalid           (m_rec_tvalid),

@@ -12,6 +12,8 @@ module slr_regs_packer
     input logic         capture_regs_gate_end,
     input shot_info_t   capture_regs_shot,
     input logic         capture_regs_overrun,
+    input logic         accum_regs_valid,
+    input acc_result_t  accum_regs_result,
     input logic         surf_regs_valid,
     input surf_result_t surf_regs_result,
 
@@ -93,22 +95,9 @@ module slr_regs_packer
     logic             deferred;
     logic             trig_skew;
     logic             sample_invalid;
-    logic             final_shot;
   } shot_fields_t;
 
-  shot_fields_t                      shot_q;
-  logic         [DELAY_W+FRAC_W-1:0] range_base_q;
-  logic         [       COUNT_W-1:0] shots_limited;
-
-  // SHOTS of 0 acts as 1 and values above the build's maximum as the maximum
-  always_comb begin
-    shots_limited = capture_regs_shot.shots;
-    if (capture_regs_shot.shots == '0) begin
-      shots_limited = COUNT_W'(1);
-    end else if (capture_regs_shot.shots > COUNT_W'(MAX_SHOTS)) begin
-      shots_limited = COUNT_W'(MAX_SHOTS);
-    end
-  end
+  shot_fields_t shot_q;
 
   always_ff @(posedge clk) begin
     if (capture_regs_gate_end) begin
@@ -120,9 +109,36 @@ module slr_regs_packer
       shot_q.deferred       <= capture_regs_shot.deferred;
       shot_q.trig_skew      <= capture_regs_shot.trig_skew;
       shot_q.sample_invalid <= capture_regs_shot.sample_invalid;
-      shot_q.final_shot     <= COUNT_W'(capture_regs_shot.k) == shots_limited - 1'b1;
-      // 256 x delay + t0_frac is the two fields side by side
-      range_base_q          <= {capture_regs_shot.delay, capture_regs_shot.t0_frac};
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Accumulator fields
+  // --------------------------------------------------------------------------
+
+  // The accumulator result comes a few cycles after the end of the gate and
+  // well before the surface result, which it ranges
+  typedef struct packed {
+    logic               final_shot;
+    logic               saturated;
+    logic [COUNT_W-1:0] count;
+  } acc_fields_t;
+
+  acc_fields_t                      acc_q;
+  logic        [DELAY_W+FRAC_W-1:0] range_base_q;
+
+  always_ff @(posedge clk) begin
+    if (capture_regs_gate_end || accum_regs_valid) begin
+      acc_q.final_shot <= capture_regs_gate_end ? 1'b0 : accum_regs_result.final_shot;
+      acc_q.saturated  <= capture_regs_gate_end ? 1'b0 : accum_regs_result.saturated;
+      acc_q.count      <= capture_regs_gate_end ? '0 : accum_regs_result.count;
+    end
+  end
+
+  // 256 x delay + t0_frac is the two fields side by side
+  always_ff @(posedge clk) begin
+    if (accum_regs_valid) begin
+      range_base_q <= {accum_regs_result.delay, accum_regs_result.t0_frac};
     end
   end
 
@@ -210,7 +226,7 @@ module slr_regs_packer
     record.gen                        = shot_q.gen;
     record.lost                       = lost_q;
     record.k                          = shot_q.k;
-    record.count                      = COUNT_W'(1);
+    record.count                      = acc_q.count;
     record.surf_range                 = surf_q.range;
     record.surf_amp                   = surf_q.amp;
     record.surf_width                 = surf_q.width;
@@ -223,8 +239,9 @@ module slr_regs_packer
     record.flags[FLAG_DEFERRED]       = shot_q.deferred;
     record.flags[FLAG_TRIG_SKEW]      = shot_q.trig_skew;
     record.flags[FLAG_SAMPLE_INVALID] = shot_q.sample_invalid;
+    record.flags[FLAG_SATURATED]      = acc_q.saturated;
     record.flags[FLAG_LOST]           = lost_q != '0;
-    record.flags[FLAG_FINAL]          = shot_q.final_shot;
+    record.flags[FLAG_FINAL]          = acc_q.final_shot;
   end
 
   // --------------------------------------------------------------------------
@@ -261,13 +278,17 @@ module slr_regs_packer
   // Unused inputs
   // --------------------------------------------------------------------------
 
-  // The bound delay and the lane bin and fraction serve N-shot records and the
-  // bottom search, which are not built yet. The queue depth is read only
-  // through full and empty.
+  // The accumulator gives the delay, fraction and shot count of the record.
+  // The lane bin and fraction serve the bottom search, which is not built
+  // yet. The queue depth is read only through full and empty.
   logic unused_inputs;
   assign unused_inputs = &{
     1'b0,
+    capture_regs_shot.shots,
+    capture_regs_shot.delay,
     capture_regs_shot.bound_delay,
+    capture_regs_shot.t0_frac,
+    accum_regs_result.sum_record,
     surf_lane.bin,
     surf_lane.frac,
     queue_count

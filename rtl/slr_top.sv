@@ -5,50 +5,50 @@
 module slr_top
   import slr_pkg::*;
 (
-  input  logic                                               clk,
-  input  logic                                               rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Sample bus
-  input  logic [CHANNELS-1:0][BEAT_SAMPLES-1:0][SAMPLE_W-1:0] adc_data,
-  input  logic [CHANNELS-1:0]                                adc_valid,
-  input  logic [CHANNELS-1:0]                                adc_trigger,
-  input  logic [BEAT_SAMPLES-1:0][SAMPLE_W-1:0]              t0_data,
-  input  logic                                               t0_valid,
-  input  logic [TOD_W-1:0]                                   tod_time,
+    // Sample bus
+    input logic [    CHANNELS-1:0][BEAT_SAMPLES-1:0][SAMPLE_W-1:0] adc_data,
+    input logic [    CHANNELS-1:0]                                 adc_valid,
+    input logic [    CHANNELS-1:0]                                 adc_trigger,
+    input logic [BEAT_SAMPLES-1:0][    SAMPLE_W-1:0]               t0_data,
+    input logic                                                    t0_valid,
+    input logic [       TOD_W-1:0]                                 tod_time,
 
-  // Shot sequence numbers
-  output logic                                               shot_seq_valid,
-  output logic [SEQ_W-1:0]                                   shot_seq_number,
+    // Shot sequence numbers
+    output logic             shot_seq_valid,
+    output logic [SEQ_W-1:0] shot_seq_number,
 
-  // Nav stream
-  input  logic                                               s_nav_tvalid,
-  output logic                                               s_nav_tready,
-  input  logic [NAV_W-1:0]                                   s_nav_tdata,
+    // Nav stream
+    input  logic             s_nav_tvalid,
+    output logic             s_nav_tready,
+    input  logic [NAV_W-1:0] s_nav_tdata,
 
-  // Record stream
-  output logic                                               m_rec_tvalid,
-  input  logic                                               m_rec_tready,
-  output logic [RECORD_W-1:0]                                m_rec_tdata,
-  output logic                                               m_rec_tlast,
+    // Record stream
+    output logic                m_rec_tvalid,
+    input  logic                m_rec_tready,
+    output logic [RECORD_W-1:0] m_rec_tdata,
+    output logic                m_rec_tlast,
 
-  // Register port
-  input  logic [AXIL_ADDR_W-1:0]                             s_axil_awaddr,
-  input  logic                                               s_axil_awvalid,
-  output logic                                               s_axil_awready,
-  input  logic [AXIL_DATA_W-1:0]                             s_axil_wdata,
-  input  logic [AXIL_DATA_W/8-1:0]                           s_axil_wstrb,
-  input  logic                                               s_axil_wvalid,
-  output logic                                               s_axil_wready,
-  output logic [1:0]                                         s_axil_bresp,
-  output logic                                               s_axil_bvalid,
-  input  logic                                               s_axil_bready,
-  input  logic [AXIL_ADDR_W-1:0]                             s_axil_araddr,
-  input  logic                                               s_axil_arvalid,
-  output logic                                               s_axil_arready,
-  output logic [AXIL_DATA_W-1:0]                             s_axil_rdata,
-  output logic [1:0]                                         s_axil_rresp,
-  output logic                                               s_axil_rvalid,
-  input  logic                                               s_axil_rready
+    // Register port
+    input  logic [  AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  logic                     s_axil_awvalid,
+    output logic                     s_axil_awready,
+    input  logic [  AXIL_DATA_W-1:0] s_axil_wdata,
+    input  logic [AXIL_DATA_W/8-1:0] s_axil_wstrb,
+    input  logic                     s_axil_wvalid,
+    output logic                     s_axil_wready,
+    output logic [              1:0] s_axil_bresp,
+    output logic                     s_axil_bvalid,
+    input  logic                     s_axil_bready,
+    input  logic [  AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  logic                     s_axil_arvalid,
+    output logic                     s_axil_arready,
+    output logic [  AXIL_DATA_W-1:0] s_axil_rdata,
+    output logic [              1:0] s_axil_rresp,
+    output logic                     s_axil_rvalid,
+    input  logic                     s_axil_rready
 );
 
   // --------------------------------------------------------------------------
@@ -58,9 +58,9 @@ module slr_top
   logic rst_sync_n;
 
   slr_rst_sync u_rst_sync (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .rst_sync_n(rst_sync_n)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(rst_sync_n)
   );
 
   // --------------------------------------------------------------------------
@@ -86,6 +86,8 @@ module slr_top
   logic         accum_gain_valid;
   acc_beat_t    accum_gain_beat;
   acc_desc_t    accum_gain_desc;
+  logic         accum_regs_valid;
+  acc_result_t  accum_regs_result;
 
   proc_set_t    regs_proc;
   logic         regs_gain_table_bank;
@@ -108,51 +110,48 @@ module slr_top
   // --------------------------------------------------------------------------
 
   slr_capture u_capture (
-    .clk                        (clk),
-    .rst_n                      (rst_sync_n),
-    .adc_data                   (adc_data),
-    .adc_valid                  (adc_valid),
-    .adc_trigger                (adc_trigger),
-    .t0_data                    (t0_data),
-    .t0_valid                   (t0_valid),
-    .tod_time                   (tod_time),
-    .regs_capture_enable        (regs_capture_enable),
-    .regs_capture_commit_pending(regs_capture_commit_pending),
-    .regs_capture_place_sw      (regs_capture_place_sw),
-    .regs_capture_place_staged  (regs_capture_place_staged),
-    .capture_regs_commit_step1  (capture_regs_commit_step1),
-    .capture_regs_commit_step2  (capture_regs_commit_step2),
-    .capture_regs_idle          (capture_regs_idle),
-    .range_capture_track        (range_capture_track),
-    .capture_accum_valid        (capture_accum_valid),
-    .capture_accum_beat         (capture_accum_beat),
-    .capture_accum_desc         (capture_accum_desc),
-    .capture_regs_gate_end      (capture_regs_gate_end),
-    .capture_regs_shot          (capture_regs_shot),
-    .capture_regs_events        (capture_regs_events),
-    .shot_seq_valid             (shot_seq_valid),
-    .shot_seq_number            (shot_seq_number)
+      .clk                        (clk),
+      .rst_n                      (rst_sync_n),
+      .adc_data                   (adc_data),
+      .adc_valid                  (adc_valid),
+      .adc_trigger                (adc_trigger),
+      .t0_data                    (t0_data),
+      .t0_valid                   (t0_valid),
+      .tod_time                   (tod_time),
+      .regs_capture_enable        (regs_capture_enable),
+      .regs_capture_commit_pending(regs_capture_commit_pending),
+      .regs_capture_place_sw      (regs_capture_place_sw),
+      .regs_capture_place_staged  (regs_capture_place_staged),
+      .capture_regs_commit_step1  (capture_regs_commit_step1),
+      .capture_regs_commit_step2  (capture_regs_commit_step2),
+      .capture_regs_idle          (capture_regs_idle),
+      .range_capture_track        (range_capture_track),
+      .capture_accum_valid        (capture_accum_valid),
+      .capture_accum_beat         (capture_accum_beat),
+      .capture_accum_desc         (capture_accum_desc),
+      .capture_regs_gate_end      (capture_regs_gate_end),
+      .capture_regs_shot          (capture_regs_shot),
+      .capture_regs_events        (capture_regs_events),
+      .shot_seq_valid             (shot_seq_valid),
+      .shot_seq_number            (shot_seq_number)
   );
 
   // --------------------------------------------------------------------------
-  // Single-shot path to the gain unit
+  // Accumulator
   // --------------------------------------------------------------------------
 
-  // Each shot is its own record: samples widen to the sum format, the shot
-  // count is one and the noise sum is the shot's own noise.
-  always_comb begin
-    accum_gain_valid      = capture_accum_valid;
-    accum_gain_beat.first = capture_accum_beat.first;
-    accum_gain_beat.last  = capture_accum_beat.last;
-    accum_gain_beat.clip  = capture_accum_beat.clip;
-    accum_gain_desc.count = COUNT_W'(1);
-    for (int ch = 0; ch < CHANNELS; ch++) begin
-      accum_gain_desc.noise_sum[ch] = NOISE_SUM_W'(capture_accum_desc.noise[ch]);
-      for (int s = 0; s < BEAT_SAMPLES; s++) begin
-        accum_gain_beat.sum[ch][s] = SUM_W'(signed'(capture_accum_beat.sample[ch][s]));
-      end
-    end
-  end
+  slr_accum u_accum (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .capture_accum_valid(capture_accum_valid),
+      .capture_accum_beat (capture_accum_beat),
+      .capture_accum_desc (capture_accum_desc),
+      .accum_gain_valid   (accum_gain_valid),
+      .accum_gain_beat    (accum_gain_beat),
+      .accum_gain_desc    (accum_gain_desc),
+      .accum_regs_valid   (accum_regs_valid),
+      .accum_regs_result  (accum_regs_result)
+  );
 
   // No tracker result until the range unit is in place
   assign range_capture_track = '0;
@@ -165,41 +164,41 @@ module slr_top
   // --------------------------------------------------------------------------
 
   slr_gain u_gain (
-    .clk                 (clk),
-    .rst_n               (rst_sync_n),
-    .regs_gain_settings  (regs_proc),
-    .regs_gain_table_bank(regs_gain_table_bank),
-    .regs_gain_table_req (regs_gain_table_req),
-    .gain_regs_table_rsp (gain_regs_table_rsp),
-    .accum_gain_valid    (accum_gain_valid),
-    .accum_gain_beat     (accum_gain_beat),
-    .accum_gain_desc     (accum_gain_desc),
-    .gain_mfilt_valid    (gain_mfilt_valid),
-    .gain_mfilt_beat     (gain_mfilt_beat),
-    .gain_mfilt_desc     (gain_mfilt_desc)
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .regs_gain_settings  (regs_proc),
+      .regs_gain_table_bank(regs_gain_table_bank),
+      .regs_gain_table_req (regs_gain_table_req),
+      .gain_regs_table_rsp (gain_regs_table_rsp),
+      .accum_gain_valid    (accum_gain_valid),
+      .accum_gain_beat     (accum_gain_beat),
+      .accum_gain_desc     (accum_gain_desc),
+      .gain_mfilt_valid    (gain_mfilt_valid),
+      .gain_mfilt_beat     (gain_mfilt_beat),
+      .gain_mfilt_desc     (gain_mfilt_desc)
   );
 
   slr_mfilt u_mfilt (
-    .clk                 (clk),
-    .rst_n               (rst_sync_n),
-    .regs_mfilt_settings (regs_proc),
-    .gain_mfilt_valid    (gain_mfilt_valid),
-    .gain_mfilt_beat     (gain_mfilt_beat),
-    .gain_mfilt_desc     (gain_mfilt_desc),
-    .mfilt_surf_valid    (mfilt_surf_valid),
-    .mfilt_surf_beat     (mfilt_surf_beat),
-    .mfilt_surf_desc     (mfilt_surf_desc)
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .regs_mfilt_settings(regs_proc),
+      .gain_mfilt_valid   (gain_mfilt_valid),
+      .gain_mfilt_beat    (gain_mfilt_beat),
+      .gain_mfilt_desc    (gain_mfilt_desc),
+      .mfilt_surf_valid   (mfilt_surf_valid),
+      .mfilt_surf_beat    (mfilt_surf_beat),
+      .mfilt_surf_desc    (mfilt_surf_desc)
   );
 
   slr_surf u_surf (
-    .clk                 (clk),
-    .rst_n               (rst_sync_n),
-    .regs_surf_settings  (regs_proc),
-    .mfilt_surf_valid    (mfilt_surf_valid),
-    .mfilt_surf_beat     (mfilt_surf_beat),
-    .mfilt_surf_desc     (mfilt_surf_desc),
-    .surf_regs_valid     (surf_regs_valid),
-    .surf_regs_result    (surf_regs_result)
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .regs_surf_settings(regs_proc),
+      .mfilt_surf_valid  (mfilt_surf_valid),
+      .mfilt_surf_beat   (mfilt_surf_beat),
+      .mfilt_surf_desc   (mfilt_surf_desc),
+      .surf_regs_valid   (surf_regs_valid),
+      .surf_regs_result  (surf_regs_result)
   );
 
   // --------------------------------------------------------------------------
@@ -207,45 +206,47 @@ module slr_top
   // --------------------------------------------------------------------------
 
   slr_regs u_regs (
-    .clk                        (clk),
-    .rst_n                      (rst_sync_n),
-    .s_axil_awaddr              (s_axil_awaddr),
-    .s_axil_awvalid             (s_axil_awvalid),
-    .s_axil_awready             (s_axil_awready),
-    .s_axil_wdata               (s_axil_wdata),
-    .s_axil_wstrb               (s_axil_wstrb),
-    .s_axil_wvalid              (s_axil_wvalid),
-    .s_axil_wready              (s_axil_wready),
-    .s_axil_bresp               (s_axil_bresp),
-    .s_axil_bvalid              (s_axil_bvalid),
-    .s_axil_bready              (s_axil_bready),
-    .s_axil_araddr              (s_axil_araddr),
-    .s_axil_arvalid             (s_axil_arvalid),
-    .s_axil_arready             (s_axil_arready),
-    .s_axil_rdata               (s_axil_rdata),
-    .s_axil_rresp               (s_axil_rresp),
-    .s_axil_rvalid              (s_axil_rvalid),
-    .s_axil_rready              (s_axil_rready),
-    .m_rec_tvalid               (m_rec_tvalid),
-    .m_rec_tready               (m_rec_tready),
-    .m_rec_tdata                (m_rec_tdata),
-    .m_rec_tlast                (m_rec_tlast),
-    .regs_capture_enable        (regs_capture_enable),
-    .regs_capture_commit_pending(regs_capture_commit_pending),
-    .regs_capture_place_sw      (regs_capture_place_sw),
-    .regs_capture_place_staged  (regs_capture_place_staged),
-    .capture_regs_commit_step1  (capture_regs_commit_step1),
-    .capture_regs_commit_step2  (capture_regs_commit_step2),
-    .capture_regs_idle          (capture_regs_idle),
-    .capture_regs_gate_end      (capture_regs_gate_end),
-    .capture_regs_shot          (capture_regs_shot),
-    .capture_regs_events        (capture_regs_events),
-    .regs_proc                  (regs_proc),
-    .regs_gain_table_bank       (regs_gain_table_bank),
-    .regs_gain_table_req        (regs_gain_table_req),
-    .gain_regs_table_rsp        (gain_regs_table_rsp),
-    .surf_regs_valid            (surf_regs_valid),
-    .surf_regs_result           (surf_regs_result)
+      .clk                        (clk),
+      .rst_n                      (rst_sync_n),
+      .s_axil_awaddr              (s_axil_awaddr),
+      .s_axil_awvalid             (s_axil_awvalid),
+      .s_axil_awready             (s_axil_awready),
+      .s_axil_wdata               (s_axil_wdata),
+      .s_axil_wstrb               (s_axil_wstrb),
+      .s_axil_wvalid              (s_axil_wvalid),
+      .s_axil_wready              (s_axil_wready),
+      .s_axil_bresp               (s_axil_bresp),
+      .s_axil_bvalid              (s_axil_bvalid),
+      .s_axil_bready              (s_axil_bready),
+      .s_axil_araddr              (s_axil_araddr),
+      .s_axil_arvalid             (s_axil_arvalid),
+      .s_axil_arready             (s_axil_arready),
+      .s_axil_rdata               (s_axil_rdata),
+      .s_axil_rresp               (s_axil_rresp),
+      .s_axil_rvalid              (s_axil_rvalid),
+      .s_axil_rready              (s_axil_rready),
+      .m_rec_tvalid               (m_rec_tvalid),
+      .m_rec_tready               (m_rec_tready),
+      .m_rec_tdata                (m_rec_tdata),
+      .m_rec_tlast                (m_rec_tlast),
+      .regs_capture_enable        (regs_capture_enable),
+      .regs_capture_commit_pending(regs_capture_commit_pending),
+      .regs_capture_place_sw      (regs_capture_place_sw),
+      .regs_capture_place_staged  (regs_capture_place_staged),
+      .capture_regs_commit_step1  (capture_regs_commit_step1),
+      .capture_regs_commit_step2  (capture_regs_commit_step2),
+      .capture_regs_idle          (capture_regs_idle),
+      .capture_regs_gate_end      (capture_regs_gate_end),
+      .capture_regs_shot          (capture_regs_shot),
+      .capture_regs_events        (capture_regs_events),
+      .regs_proc                  (regs_proc),
+      .regs_gain_table_bank       (regs_gain_table_bank),
+      .regs_gain_table_req        (regs_gain_table_req),
+      .gain_regs_table_rsp        (gain_regs_table_rsp),
+      .accum_regs_valid           (accum_regs_valid),
+      .accum_regs_result          (accum_regs_result),
+      .surf_regs_valid            (surf_regs_valid),
+      .surf_regs_result           (surf_regs_result)
   );
 
 endmodule
