@@ -729,12 +729,11 @@ COMMIT while busy                     Ignored                                   
 10 Implementation Status
 ========================
 
-The capture unit, the single-shot path through the gain unit, the matched
-filter and the surface detector, the register port, the commit, the gain
-table and the record packer with its output queue are built. The accumulator
-(section 5.1), the bottom detector (section 5.5), the range unit with the
-nav stream and the gate tracker (sections 5.6, 5.7 and 7) and the decay table
-are not yet built. Until they are, every record is a single-shot record
-(COUNT = 1), the bottom and range fields are 0 with NO_BOTTOM set, nav beats
-are taken and dropped, no tracker value exists, and the decay-table window
-answers SLVERR.
+The capture unit, the accumulator, the gain unit with its gain table, the
+matched filter, the surface detector, the register port with the commit, and
+the record packer with its output queue are built. The bottom detector
+(section 5.5), the range unit with the nav stream and the gate tracker
+(sections 5.6, 5.7 and 7) and the decay table are not yet built. Until they
+are, the bottom, water path, depth and offset fields are 0 with NO_BOTTOM
+set, NAV_STALE is never set, nav beats are taken and dropped, no tracker
+value exists, and the decay-table window answers SLVERR.
