@@ -1,0 +1,417 @@
+// ============================================================================
+// slr_gain.sv
+// Channel combination and range gain
+// ============================================================================
+
+module slr_gain
+  import slr_pkg::*;
+(
+    input  logic       clk,
+    input  logic       rst_n,
+    // The unit reads only the combination and gain fields of the set
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  proc_set_t  regs_gain_settings,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic       regs_gain_table_bank,
+    input  table_req_t regs_gain_table_req,
+    output table_rsp_t gain_regs_table_rsp,
+    input  logic       accum_gain_valid,
+    input  acc_beat_t  accum_gain_beat,
+    input  acc_desc_t  accum_gain_desc,
+    output logic       gain_mfilt_valid,
+    output lane_beat_t gain_mfilt_beat,
+    output lane_desc_t gain_mfilt_desc
+);
+
+  // --------------------------------------------------------------------------
+  // Widths and stages
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned GREEN_CHANNELS = CHANNELS - 1;
+  localparam int unsigned TREE_LEVELS = 3;
+  localparam int unsigned TREE_LEAVES = 2 ** TREE_LEVELS;
+  localparam int unsigned PRODUCT_W = SUM_W + WEIGHT_W;
+  localparam int unsigned COMBINED_W = PRODUCT_W + TREE_LEVELS;
+  localparam int unsigned SHIFTED_W = COMBINED_W + 1;
+  localparam int unsigned GAIN_FRAC_W = 12;
+  localparam int unsigned GAINED_W = LANE_W + GAIN_W;
+  localparam int unsigned ROUNDED_W = GAINED_W - GAIN_FRAC_W;
+
+  // Stage of the gain multiply, and the cycles from stream_start to the
+  // first value of the table reader
+  localparam int unsigned GAIN_STAGE = 7;
+  localparam int unsigned STAGES = 8;
+  localparam int unsigned TABLE_LATENCY = 5;
+  localparam int unsigned START_STAGE = GAIN_STAGE - 1 - TABLE_LATENCY;
+
+  localparam logic signed [LANE_W-1:0] LANE_MAX = {1'b0, {(LANE_W - 1) {1'b1}}};
+  localparam logic signed [LANE_W-1:0] LANE_MIN = {1'b1, {(LANE_W - 1) {1'b0}}};
+
+  if (GREEN_CHANNELS > TREE_LEAVES || GREEN_CHANNELS < 1) begin : g_bad_channels
+    $error("slr_gain: %0d green channels do not fit the tree", GREEN_CHANNELS);
+  end
+
+  if (START_STAGE < 1) begin : g_bad_table_latency
+    $error("slr_gain: table latency %0d leaves no stage to start from", TABLE_LATENCY);
+  end
+
+  typedef struct packed {
+    logic                                   first;
+    logic                                   last;
+    logic [NUM_LANES-1:0][BEAT_SAMPLES-1:0] clip;
+  } stage_tag_t;
+
+  typedef struct packed {
+    logic [CHANNELS-1:0]               enable;
+    logic [CHANNELS-1:0][WEIGHT_W-1:0] weight;
+    logic [SHIFT_W-1:0]                combine_shift;
+    logic [GAIN_W-1:0]                 nir_gain;
+    logic [1:0]                        gain_step;
+  } gain_set_t;
+
+  // --------------------------------------------------------------------------
+  // Settings
+  // --------------------------------------------------------------------------
+
+  // The unit keeps its own copy, taken in every cycle without a beat in the
+  // pipeline. A gate is then processed with the set that was active in the
+  // cycle before its first beat, and the multipliers start from local flops.
+  logic      [STAGES:1] stage_valid_q;
+  logic                 unit_busy;
+  gain_set_t            settings_next;
+  gain_set_t            settings_q;
+
+  assign unit_busy = accum_gain_valid || |stage_valid_q;
+
+  always_comb begin
+    settings_next.enable        = regs_gain_settings.ch_enable;
+    settings_next.combine_shift = regs_gain_settings.combine_shift;
+    settings_next.nir_gain      = regs_gain_settings.nir_gain;
+    settings_next.gain_step     = regs_gain_settings.gain_step;
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      settings_next.weight[ch] = regs_gain_settings.ch_enable[ch]
+          ? regs_gain_settings.weight[ch] : '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settings_q <= '0;
+    end else if (!unit_busy) begin
+      settings_q <= settings_next;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage control
+  // --------------------------------------------------------------------------
+
+  stage_tag_t stage_tag_q[STAGES+1];
+  stage_tag_t input_tag;
+
+  always_comb begin
+    input_tag.first = accum_gain_beat.first;
+    input_tag.last  = accum_gain_beat.last;
+    for (int bin = 0; bin < BEAT_SAMPLES; bin++) begin
+      input_tag.clip[LANE_GREEN][bin] = 1'b0;
+      for (int ch = 0; ch < CHANNELS; ch++) begin
+        if (ch != NIR_CHANNEL && settings_q.enable[ch] && accum_gain_beat.clip[ch][bin]) begin
+          input_tag.clip[LANE_GREEN][bin] = 1'b1;
+        end
+      end
+      input_tag.clip[LANE_NIR][bin] = settings_q.enable[NIR_CHANNEL]
+          && accum_gain_beat.clip[NIR_CHANNEL][bin];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= '0;
+    end else begin
+      stage_valid_q <= {stage_valid_q[STAGES-1:1], accum_gain_valid};
+    end
+  end
+
+  assign stage_tag_q[0] = input_tag;
+
+  for (genvar stage = 1; stage <= STAGES; stage++) begin : g_stage_tag
+    logic stage_enable;
+
+    assign stage_enable = (stage == 1) ? accum_gain_valid : stage_valid_q[stage-1];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stage_tag_q[stage] <= '0;
+      end else if (stage_enable) begin
+        stage_tag_q[stage] <= stage_tag_q[stage-1];
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 1: channel weights
+  // --------------------------------------------------------------------------
+
+  logic [CHANNELS-1:0][BEAT_SAMPLES-1:0][SUM_W-1:0] input_sum;
+  logic signed [PRODUCT_W-1:0] green_product_s1[BEAT_SAMPLES][TREE_LEAVES];
+  logic signed [PRODUCT_W-1:0] nir_product_s1[BEAT_SAMPLES];
+
+  assign input_sum = accum_gain_beat.sum;
+
+  for (genvar leaf = 0; leaf < TREE_LEAVES; leaf++) begin : g_green_product
+    if (leaf < GREEN_CHANNELS) begin : g_channel
+      localparam int unsigned CHANNEL = (leaf < NIR_CHANNEL) ? leaf : leaf + 1;
+
+      logic signed [WEIGHT_W:0] weight;
+
+      assign weight = $signed({1'b0, settings_q.weight[CHANNEL]});
+
+      for (genvar bin = 0; bin < BEAT_SAMPLES; bin++) begin : g_bin
+        always_ff @(posedge clk) begin
+          if (accum_gain_valid) begin
+            green_product_s1[bin][leaf] <= $signed(input_sum[CHANNEL][bin]) * weight;
+          end
+        end
+      end
+    end else begin : g_empty
+      for (genvar bin = 0; bin < BEAT_SAMPLES; bin++) begin : g_bin
+        assign green_product_s1[bin][leaf] = '0;
+      end
+    end
+  end
+
+  logic signed [WEIGHT_W:0] nir_weight;
+
+  assign nir_weight = $signed({1'b0, settings_q.weight[NIR_CHANNEL]});
+
+  always_ff @(posedge clk) begin
+    if (accum_gain_valid) begin
+      for (int bin = 0; bin < BEAT_SAMPLES; bin++) begin
+        nir_product_s1[bin] <= $signed(input_sum[NIR_CHANNEL][bin]) * nir_weight;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stages 2 to 4: green adder tree
+  // --------------------------------------------------------------------------
+
+  logic signed [PRODUCT_W:0] green_sum_s2[BEAT_SAMPLES][4];
+  logic signed [PRODUCT_W+1:0] green_sum_s3[BEAT_SAMPLES][2];
+  logic signed [PRODUCT_W-1:0] nir_product_s2[BEAT_SAMPLES];
+  logic signed [PRODUCT_W-1:0] nir_product_s3[BEAT_SAMPLES];
+  logic signed [COMBINED_W-1:0] lane_sum_s4[NUM_LANES][BEAT_SAMPLES];
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_q[1]) begin
+      for (int bin = 0; bin < BEAT_SAMPLES; bin++) begin
+        for (int node = 0; node < 4; node++) begin
+          green_sum_s2[bin][node] <= green_product_s1[bin][2*node]
+              + green_product_s1[bin][2*node+1];
+        end
+        nir_product_s2[bin] <= nir_product_s1[bin];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_q[2]) begin
+      for (int bin = 0; bin < BEAT_SAMPLES; bin++) begin
+        for (int node = 0; node < 2; node++) begin
+          green_sum_s3[bin][node] <= green_sum_s2[bin][2*node] + green_sum_s2[bin][2*node+1];
+        end
+        nir_product_s3[bin] <= nir_product_s2[bin];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_q[3]) begin
+      for (int bin = 0; bin < BEAT_SAMPLES; bin++) begin
+        lane_sum_s4[LANE_GREEN][bin] <= green_sum_s3[bin][0] + green_sum_s3[bin][1];
+        lane_sum_s4[LANE_NIR][bin]   <= COMBINED_W'(nir_product_s3[bin]);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stages 5 and 6: combine shift, rounding and saturation
+  // --------------------------------------------------------------------------
+
+  // rshr(v, s) is formed as ((2v >>> s) + 1) >>> 1, which also holds for
+  // s = 0, so the shift and the rounding increment sit in separate stages.
+  logic signed [SHIFTED_W-1:0] lane_shifted_s5[NUM_LANES][BEAT_SAMPLES];
+  logic signed [LANE_W-1:0]    lane_combined_s6[NUM_LANES][BEAT_SAMPLES];
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_q[4]) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        for (int bin = 0; bin < BEAT_SAMPLES; bin++) begin
+          lane_shifted_s5[lane][bin] <= $signed({lane_sum_s4[lane][bin], 1'b0}) >>>
+              settings_q.combine_shift;
+        end
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_combine_round
+    for (genvar bin = 0; bin < BEAT_SAMPLES; bin++) begin : g_bin
+      logic signed [ SHIFTED_W-1:0] incremented;
+      logic signed [COMBINED_W-1:0] rounded;
+
+      assign incremented = lane_shifted_s5[lane][bin] + SHIFTED_W'(1);
+      assign rounded     = COMBINED_W'(incremented >>> 1);
+
+      always_ff @(posedge clk) begin
+        if (stage_valid_q[5]) begin
+          if (rounded > COMBINED_W'(LANE_MAX)) begin
+            lane_combined_s6[lane][bin] <= LANE_MAX;
+          end else if (rounded < COMBINED_W'(LANE_MIN)) begin
+            lane_combined_s6[lane][bin] <= LANE_MIN;
+          end else begin
+            lane_combined_s6[lane][bin] <= LANE_W'(rounded);
+          end
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Range gain table
+  // --------------------------------------------------------------------------
+
+  logic                                 table_stream_start;
+  logic                                 table_stream_stop;
+  logic                                 table_stream_valid;
+  logic [BEAT_SAMPLES-1:0][TABLE_W-1:0] table_stream_value;
+
+  // The stream starts so that the first value meets the first beat at the
+  // gain multiply, and stops once the last value is out.
+  assign table_stream_start = stage_valid_q[START_STAGE] && stage_tag_q[START_STAGE].first;
+  assign table_stream_stop  = stage_valid_q[GAIN_STAGE-1] && stage_tag_q[GAIN_STAGE-1].last;
+
+  slr_table_rd #(
+      .BIN_W(GATE_BIN_W)
+  ) u_table (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .bank_active      (regs_gain_table_bank),
+      .stream_start     (table_stream_start),
+      .stream_origin    ('0),
+      .stream_step_log2 (settings_q.gain_step),
+      .stream_first_beat('0),
+      .stream_stop      (table_stream_stop),
+      .stream_valid     (table_stream_valid),
+      .stream_value     (table_stream_value),
+      .sw_req           (regs_gain_table_req.req),
+      .sw_we            (regs_gain_table_req.we),
+      .sw_addr          (regs_gain_table_req.addr),
+      .sw_wdata         (regs_gain_table_req.wdata),
+      .sw_ack           (gain_regs_table_rsp.ack),
+      .sw_rdata         (gain_regs_table_rsp.rdata)
+  );
+
+  // --------------------------------------------------------------------------
+  // Stage 7: gain multiply
+  // --------------------------------------------------------------------------
+
+  logic signed [GAINED_W-1:0] lane_gained_s7[   NUM_LANES] [BEAT_SAMPLES];
+  logic        [  GAIN_W-1:0] green_gain_s7 [BEAT_SAMPLES];
+  logic signed [    GAIN_W:0] green_gain    [BEAT_SAMPLES];
+  logic signed [    GAIN_W:0] nir_gain;
+
+  assign nir_gain = $signed({1'b0, settings_q.nir_gain});
+
+  always_comb begin
+    for (int bin = 0; bin < BEAT_SAMPLES; bin++) begin
+      green_gain[bin] = $signed({1'b0, table_stream_value[bin]});
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (table_stream_valid) begin
+      for (int bin = 0; bin < BEAT_SAMPLES; bin++) begin
+        green_gain_s7[bin] <= table_stream_value[bin];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_q[GAIN_STAGE-1]) begin
+      for (int bin = 0; bin < BEAT_SAMPLES; bin++) begin
+        lane_gained_s7[LANE_GREEN][bin] <= lane_combined_s6[LANE_GREEN][bin] * green_gain[bin];
+        lane_gained_s7[LANE_NIR][bin]   <= lane_combined_s6[LANE_NIR][bin] * nir_gain;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 8: gain rounding and saturation
+  // --------------------------------------------------------------------------
+
+  logic signed [LANE_W-1:0] lane_sample_s8[   NUM_LANES] [BEAT_SAMPLES];
+  logic        [GAIN_W-1:0] green_gain_s8 [BEAT_SAMPLES];
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_gain_round
+    for (genvar bin = 0; bin < BEAT_SAMPLES; bin++) begin : g_bin
+      logic signed [ GAINED_W-1:0] biased;
+      logic signed [ROUNDED_W-1:0] rounded;
+
+      assign biased  = lane_gained_s7[lane][bin] + GAINED_W'(2 ** (GAIN_FRAC_W - 1));
+      assign rounded = ROUNDED_W'(biased >>> GAIN_FRAC_W);
+
+      always_ff @(posedge clk) begin
+        if (stage_valid_q[GAIN_STAGE]) begin
+          if (rounded > ROUNDED_W'(LANE_MAX)) begin
+            lane_sample_s8[lane][bin] <= LANE_MAX;
+          end else if (rounded < ROUNDED_W'(LANE_MIN)) begin
+            lane_sample_s8[lane][bin] <= LANE_MIN;
+          end else begin
+            lane_sample_s8[lane][bin] <= LANE_W'(rounded);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_q[GAIN_STAGE]) begin
+      green_gain_s8 <= green_gain_s7;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Lane noise
+  // --------------------------------------------------------------------------
+
+  // The noise path has as many stages as the data path, so the noise of a
+  // gate is in its register from the gate's first output beat on.
+  slr_gain_noise u_noise (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .weight       (settings_q.weight),
+      .combine_shift(settings_q.combine_shift),
+      .desc_valid   (accum_gain_valid && accum_gain_beat.first),
+      .desc         (accum_gain_desc),
+      .noise        (gain_mfilt_desc)
+  );
+
+  // --------------------------------------------------------------------------
+  // Output
+  // --------------------------------------------------------------------------
+
+  assign gain_mfilt_valid = stage_valid_q[STAGES];
+
+  always_comb begin
+    gain_mfilt_beat.first = stage_tag_q[STAGES].first;
+    gain_mfilt_beat.last  = stage_tag_q[STAGES].last;
+    gain_mfilt_beat.clip  = stage_tag_q[STAGES].clip;
+    for (int bin = 0; bin < BEAT_SAMPLES; bin++) begin
+      gain_mfilt_beat.green_gain[bin] = green_gain_s8[bin];
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        gain_mfilt_beat.sample[lane][bin] = lane_sample_s8[lane][bin];
+      end
+    end
+  end
+
+endmodule
