@@ -399,50 +399,103 @@ aligned to the bound delay and the fractions of its shots differ.
 5.5 Bottom
 ----------
 
-The bottom search runs on the green lane. It starts from the reported
-surface. When the NIR lane has a surface the start is the NIR position,
-moved into the green lane by the difference of the two lane offsets, and the
-decay is scaled by the green amplitude in that bin. The green surface is
-used only when the NIR lane has none. A record with no surface has no bottom.
+The bottom search runs on the green lane's filtered samples *y*. It starts
+from the reported surface, so that a weak green surface return still gives a
+depth when the NIR lane sees the surface.
 
-From the start bin the lane is blanked for ``BOT_BLANK`` bins. The
-volume-backscatter decay is then subtracted, read from the decay table
-indexed by bins since the start bin with ``DECAY_STEP`` bins per entry and
-interpolated as in section 5.2, and scaled by the surface amplitude. Runs of
-the residual above the bottom threshold (``BOT_FACTOR`` applied as in section
-5.4) are candidates. Runs separated by fewer than 4 bins below the threshold
-merge into one, so at most one candidate closes per beat. The eight largest
-candidates are kept. After the gate the last candidate whose width lies in
-``BOT_WIDTH`` and whose confidence reaches ``BOT_CONF_MIN`` is the bottom, with
-a parabolic fraction as for the surface and the BOT_EDGE flag at the gate's
-last bin.
+Each lane with a surface has a decision bin *d* = min(*b*\ :sub:`0` + *w* −
+1, S − 1), the last bin of its window (section 5.4). The start bin *s* is
+chosen as follows:
 
-The SHALLOW flag marks a bottom merged into the surface return. Its width is
-measured on the residual after decay subtraction, from the start bin through
-the blanking interval and on while the residual stays above the bottom
-threshold. The record is flagged SHALLOW when that width exceeds
-``SHALLOW_LIMIT``. Volume backscatter alone, which the decay table removes,
-does not set the flag.
+1. When the NIR lane has a surface and either the green lane has none or
+   *d*\ :sub:`nir` ≤ *d*\ :sub:`green` + 16, the start comes from the NIR
+   surface bin *m*\ :sub:`nir`, moved into the green lane by the lane offsets:
+   *s* = *m*\ :sub:`nir` + floor((LANE_OFFSET\ :sub:`nir` −
+   LANE_OFFSET\ :sub:`green` + 128) / 256), held within *m*\ :sub:`nir` ± 16
+   and within 0 to S − 1. The start lane is the NIR lane.
+2. Otherwise, when the green lane has a surface, *s* = *m*\ :sub:`green` and
+   the start lane is the green lane.
+3. Otherwise there is no bottom.
+
+The start amplitude is *A* = max(0, *y*\ (*s*)). For every bin *b* ≥ *s* the
+residual is
+
+    r(b) = y(b) − floor(A × D(b − s) / 65536)
+
+where *D* is read from the decay table (1,024 unsigned Q0.16 entries) with
+2^\ ``DECAY_STEP`` bins per entry and interpolated as *G* in section 5.2. The
+bottom threshold is thr\ :sub:`b`\ (*b*) = floor(floor(*L*\ :sub:`green` ×
+*G*\ (*b*) / 4096) × BOT_FACTOR / 4096), and a bin is above when *r*\ (*b*) >
+thr\ :sub:`b`\ (*b*).
+
+The merged width is the number of consecutive above bins from *s* on,
+through the blanking interval, capped at 255. The record is flagged SHALLOW
+when it exceeds ``SHALLOW_LIMIT``. Volume backscatter that the decay table
+describes leaves no residual, so it does not set the flag.
+
+Bins *s* to *s* + ``BOT_BLANK`` are blanked. From bin *s* + ``BOT_BLANK`` + 1
+on, a candidate opens at an above bin and closes at the fourth consecutive
+bin that is not above, or at the gate's last bin. Shorter gaps stay inside
+the candidate, so runs closer than 4 bins merge and at most one candidate
+closes per beat. A candidate's width is the number of its above bins (capped
+at 63), its bin *m* is the first of its above bins holding the largest
+residual, and its amplitude is *r*\ (*m*). Its confidence is
+
+    conf = min(31, floor(4 × r(m) / thr\ :sub:`b`\ (m)))
+
+or 31 when thr\ :sub:`b`\ (*m*) is 0. The eight candidates with the largest
+amplitudes are kept, and of two equal amplitudes the earlier ranks higher.
+
+After the gate, the bottom is the kept candidate with the largest *m* whose
+width lies from ``BOT_WIDTH`` minimum to maximum and whose confidence is at
+least ``BOT_CONF_MIN``. Without one the record is flagged NO_BOTTOM. The
+bottom's fraction follows section 5.4 with *a* = *r*\ (*m* − 1), *p* =
+*r*\ (*m*) and *q* = *r*\ (*m* + 1), and is 0 when *m* = S − 1 (flagged
+BOT_EDGE) or den ≤ 0. Its position is pos\ :sub:`bot` = clamp(256 *m* + frac
++ LANE_OFFSET\ :sub:`green`, 0, 2^20 − 1), and the water path (Q10.8) is
+
+    water_path = clamp(pos\ :sub:`bot` − pos\ :sub:`start`, 0, 2^18 − 1)
+
+where pos\ :sub:`start` is the corrected surface position of the start lane.
 
 5.6 Range and depth
 -------------------
 
-The water path is the bottom position less the start position of section
-5.5, in samples along the beam (Q10.8). The in-water angle follows Snell's
-law from the beam sine of the shot's nav beat and the group index
-(``GROUP_INDEX``, Q2.14). The depth and the horizontal offset are the water
-path times the cosine and the sine of that angle, converted to millimetres at
-the in-water sample length.
+The depth and the horizontal offset follow from the water path *W*, the beam
+sine σ of the shot's nav beat (signed Q1.15, section 7) and ``GROUP_INDEX``
+*n* (Q2.14). The in-water sine and cosine (Q1.15) are
+
+    sin\ :sub:`w` = min(32767, floor(\|σ\| × 16384 / n))
+
+    cos\ :sub:`w` = floor(sqrt(2^30 − sin\ :sub:`w`\ ^2))
+
+and the path length in millimetres (Q.8) is *P* = floor(*W* × 1,598,893 /
+*n*), where 1,598,893 is round(2^14 × *c* / (2 × 1.536 GHz)) with *c* in
+millimetres per second. Then
+
+    depth_mm = min(65535, floor((P × cos\ :sub:`w` + 2^22) / 2^23))
+
+    horiz_mm = sign(σ) × min(32767, floor((P × sin\ :sub:`w` + 2^22) / 2^23))
+
+A record without a bottom has both fields 0.
 
 5.7 Gate tracker
 ----------------
 
-With tracking enabled the tracker proposes the next delay after every
-record: the delay that the measured record used (section 5.4), plus its
-surface position error against ``TRACK_TARGET``, limited to ``TRACK_STEP``
-samples. After ``TRACK_HOLD`` records in a row without a surface the tracker
-drops its value, and placement returns to ``GATE_DELAY``. Capture clamps the
-value to the limits of the shot that binds it.
+The tracker updates after every FINAL record. For a record with a surface,
+with the record's delay *D*\ :sub:`rec` (section 5.4) and surface position
+*p* (Q12.8),
+
+    e = clamp(floor((p − TRACK_TARGET) / 256), −TRACK_STEP, TRACK_STEP)
+
+and the tracker's value becomes clamp(*D*\ :sub:`rec` + *e*, 0, 65535). The
+value is computed from the measured record's own delay, so a correction is
+never applied twice. A FINAL record without a surface counts a miss, and
+after ``TRACK_HOLD`` misses in a row (at once when it is 0) the tracker drops
+its value, so placement returns to ``GATE_DELAY``. A surface clears the miss
+count. The value reaches the capture unit at most 100 cycles after the last
+bus cycle of the record's gate, and capture clamps it to the limits of the
+shot that binds it (section 4.3). A reset drops the value.
 
 6 Record
 ========
@@ -530,11 +583,16 @@ Bits   Field      Content
 63:32  (reserved) Ignored
 ====== ========== ========================================================
 
-A beat is matched to its shot by the tag when the shot's gate ends. The tag
-FIFO holds at least Q beats. Beats for shots that have already ended are
-dropped, and a shot without a matching beat uses the latest beam sine and is
-flagged NAV_STALE. The tag FIFO is emptied whenever the block is disabled
-with no shot in flight.
+Beats are taken into a tag FIFO of 16 beats, with ``s_nav_tready`` high
+while it has room. A shot is matched when its gate ends (cycle *E*). Beats
+at the head of the FIFO whose tag is earlier than the shot's (the 16-bit
+difference of the shot's tag and the beat's tag lies in 1 to 32,767) belong
+to shots that have ended and are dropped. When the head's tag then equals
+the shot's tag, that beat is taken and its sine used. Otherwise the shot is
+flagged NAV_STALE, counted in CNT_NAV_STALE, and uses the latest sine taken
+(0 after reset). A beat must be taken by cycle *E* to count for its shot.
+The FIFO is emptied whenever the block is disabled with no shot in flight, so
+tags that ran ahead while triggers were not counted are never matched.
 
 8 Registers
 ===========

@@ -70,7 +70,7 @@ module slr_capture_place
       track_held_q  <= 1'b0;
       track_delay_q <= '0;
     end else if (range_capture_track.valid) begin
-      track_held_q  <= 1'b1;
+      track_held_q  <= range_capture_track.hold;
       track_delay_q <= range_capture_track.delay;
     end
   end

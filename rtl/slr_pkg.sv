@@ -86,6 +86,9 @@ package slr_pkg;
   localparam int unsigned SINE_W           = 16;
   localparam int unsigned INDEX_W          = 16;
   localparam int unsigned HOLD_W           = 8;
+  localparam int unsigned WATER_PATH_W     = 18;
+  localparam int unsigned MM_W             = 16;
+  localparam int unsigned NAV_FIFO_DEPTH   = 16;
   localparam int unsigned RECORD_W         = 256;
   localparam int unsigned NAV_W            = 64;
   localparam int unsigned COUNTER_W        = 32;
@@ -256,10 +259,36 @@ package slr_pkg;
     logic [DELAY_W-1:0] delay;
   } acc_result_t;
 
+  // A valid pulse with hold clear drops the tracker value
   typedef struct packed {
     logic               valid;
+    logic               hold;
     logic [DELAY_W-1:0] delay;
   } track_t;
+
+  // Surface decision of one lane for the bottom search, a one-cycle pulse
+  typedef struct packed {
+    logic             valid;
+    logic [BIN_W-1:0] bin;
+    logic [BIN_W-1:0] decision_bin;
+  } surf_start_t;
+
+  typedef struct packed {
+    logic                    found;
+    logic                    edge_hit;
+    logic                    shallow;
+    logic [POS_W-1:0]        pos;
+    logic [FILT_W-1:0]       amp;
+    logic [WIDTH_W-1:0]      width;
+    logic [CONF_W-1:0]       conf;
+    logic [WATER_PATH_W-1:0] water_path;
+  } bottom_result_t;
+
+  typedef struct packed {
+    logic                   nav_stale;
+    logic [MM_W-1:0]        depth_mm;
+    logic signed [MM_W-1:0] horiz_mm;
+  } range_result_t;
 
   typedef struct packed {
     logic trig_accepted;
