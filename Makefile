@@ -44,9 +44,11 @@ SLOW_LIBS     := $(LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
 MACRO_LIBS    := $(foreach macro,$(MACROS),$(LIB_DIR)/$(macro).lib)
 DONT_USE      := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
+SPACE := $(subst ,, )
+
 require = test -f $(1) || { echo "error: $(1) is missing" >&2; exit 1; }
 
-.PHONY: all lint elab test test-verilator synth clean
+.PHONY: all lint elab test test-verilator synth accuracy mutants clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -87,6 +89,32 @@ test:
 
 test-verilator:
 	$(PYTHON) dv/scripts/run_tests.py --sim verilator -j $(JOBS) --smoke
+
+# Surface range error of the accuracy cases against the waveform truth. Old
+# record dumps are removed first so that a failed run cannot reuse them.
+ACCURACY_CASES := accuracy_large accuracy_small dr7_symmetric_large dr7_symmetric_small \
+                  accuracy_green_large accuracy_green_small
+
+accuracy:
+	rm -f $(ACCURACY_CASES:%=$(BUILD_DIR)/sim/%.records)
+	status=0; \
+	$(PYTHON) dv/scripts/run_tests.py --sim $(SIM) -j $(JOBS) \
+	  --filter '^($(subst $(SPACE),|,$(ACCURACY_CASES)))$$' --known-issues /dev/null || status=1; \
+	for case in $(ACCURACY_CASES); do \
+	  echo "=== $$case"; \
+	  $(PYTHON) dv/model/accuracy.py $(BUILD_DIR)/sim/$$case.records \
+	    dv/tests/cases/$$case/truth.txt || status=1; \
+	done; \
+	exit $$status
+
+# ------------------------------------------------------------------------------
+# Mutants
+# ------------------------------------------------------------------------------
+# Units whose own tests pass; each has its share of the mutant table drawn.
+MUTANT_UNITS ?= capture accum gain mfilt surf regs
+
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py -j $(JOBS) $(MUTANT_UNITS)
 
 # ------------------------------------------------------------------------------
 # Synthesis

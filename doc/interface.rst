@@ -584,13 +584,13 @@ Bits   Field      Content
 ====== ========== ========================================================
 
 Beats are taken into a tag FIFO of 16 beats, with ``s_nav_tready`` high
-while it has room. A shot is matched when its gate ends (cycle *E*). Beats
+while it has room. A shot is matched when its gate ends (in cycle *E* + 2). Beats
 at the head of the FIFO whose tag is earlier than the shot's (the 16-bit
 difference of the shot's tag and the beat's tag lies in 1 to 32,767) belong
 to shots that have ended and are dropped. When the head's tag then equals
 the shot's tag, that beat is taken and its sine used. Otherwise the shot is
 flagged NAV_STALE, counted in CNT_NAV_STALE, and uses the latest sine taken
-(0 after reset). A beat must be taken by cycle *E* to count for its shot.
+(0 after reset). A beat must be taken by cycle *E* + 1 to count for its shot.
 The FIFO is emptied whenever the block is disabled with no shot in flight, so
 tags that ran ahead while triggers were not counted are never matched.
 

@@ -64,7 +64,7 @@ class Streamed:
 
 
 class Accumulator:
-    """Sums of one sequence per channel and bin. Not built yet (section 10)."""
+    """Sums of one sequence per channel and bin."""
 
     def __init__(self, channels, gate):
         self.sums = np.zeros((channels, gate), dtype=np.int64)

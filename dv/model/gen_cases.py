@@ -15,6 +15,8 @@ does not confirm stops the generator.
 """
 
 import argparse
+import dataclasses
+import math
 import shutil
 import sys
 import time
@@ -26,6 +28,7 @@ import numpy as np
 import casefile
 import dsp
 import regs
+from regs import FIGURES
 from slr_model import FLAG, Model, unpack_record
 from stimulus import Scenario, Wave
 

@@ -21,9 +21,9 @@ expect.txt and axil.txt. Cycle 0 is the first working cycle after the initial
 reset. A reset window (c, len) holds rst_n low in cycles c to c + len - 1. The
 synchronizer releases the internal reset at the second edge with rst_n high,
 edge c + len + 1, so cycles c to c + len + 1 take nothing and the ports work
-again from cycle c + len + 2 (specification, section 3). ``Model(case,
-accumulate=True)`` adds the accumulator of section 5.1, which is not built yet,
-so the cases use the default single-shot records of section 10.
+again from cycle c + len + 2 (specification, section 3). Records pass through
+the accumulator of section 5.1. ``Model(case, accumulate=False)`` makes every
+record a single-shot record instead, for comparison only.
 """
 
 import argparse
@@ -218,7 +218,7 @@ def pack_record(fields):
 # Model
 # ------------------------------------------------------------------------------
 class Model:
-    def __init__(self, case, accumulate=False):
+    def __init__(self, case, accumulate=True):
         self.case = case
         self.figures = FIGURES[case.build]
         self.accumulate = accumulate
@@ -511,7 +511,6 @@ class Model:
             streamed = self.accumulator.shot(shot.k, shot.shots, shot.deferral > 0, gate, clip,
                                              noise, shot.t0_fraction)
         else:
-            # Section 10: every record is a single-shot record
             streamed = dsp.Streamed(gate, clip, noise, 1, shot.t0_fraction, False, False)
         shot.streamed = streamed
         shot.lanes = dsp.process(streamed.samples, streamed.clip, streamed.noise,

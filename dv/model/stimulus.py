@@ -39,6 +39,9 @@ class Wave:
     noise: float = 4.0
     invalid: list = field(default_factory=list)
     extra: list = field(default_factory=list)
+    span: tuple = None
+    clips: list = field(default_factory=list)
+    baseline_noise: float = None
 
 
 # ------------------------------------------------------------------------------
@@ -145,6 +148,9 @@ class Scenario:
     # Waveforms
     # --------------------------------------------------------------------------
     def fill(self, first, wave):
+        if wave.span is not None:
+            self.fill_span(first, wave)
+            return
         figures = self.figures
         low = first - 64 - 8
         high = first + figures.gate + 8
@@ -159,7 +165,10 @@ class Scenario:
             elif wave.kind == "empty":
                 values = np.full(index.size, float(self.base[channel]))
             else:
-                values = self.base[channel] + wave.noise * self.rng.standard_normal(index.size)
+                spread = np.full(index.size, wave.noise)
+                if wave.baseline_noise is not None:
+                    spread[bins < 0] = wave.baseline_noise
+                values = self.base[channel] + spread * self.rng.standard_normal(index.size)
                 if wave.kind in ("ordinary", "clipped"):
                     amplitude = (wave.nir if nir else wave.green) * self.scale[channel]
                     if wave.kind == "clipped":
@@ -173,6 +182,51 @@ class Scenario:
             self.case.adc[cycles, channel, lanes] = values
         for channel, offset in wave.invalid:
             self.case.adc_valid[first // 4 + offset, channel] = False
+        self.mark_clips(first, wave)
+
+    def fill_span(self, first, wave):
+        """Noise and returns only in the baseline window and in the gate bins
+        wave.span. Every channel rests at the idle level, and each baseline
+        window is trimmed to average exactly to it, so the rest of the gate
+        is 0 after baseline removal and stim.hex holds only the busy cycles."""
+        figures = self.figures
+        idle = self.case.idle
+        lead = np.arange(first - 64 - 8, first)
+        low, high = wave.span
+        index = np.arange(first + low, first + high)
+        bins = index - first
+        spread = wave.noise if wave.baseline_noise is None else wave.baseline_noise
+        for channel in range(figures.channels):
+            nir = channel == figures.nir
+            window = idle + spread * self.rng.standard_normal(lead.size)
+            window = np.clip(np.rint(window), 0, FULL_SCALE).astype(np.int64)
+            # Trim the 64 samples of the baseline window to a sum of 64 idle
+            excess = int(window[8:].sum()) - 64 * idle
+            whole, rest = divmod(abs(excess), 64)
+            sign = 1 if excess > 0 else -1
+            window[8:] -= sign * whole
+            window[8 + self.rng.permutation(64)[:rest]] -= sign
+            if window.min() < 0 or window.max() >= FULL_SCALE:
+                raise ValueError(f"{self.case.name}: baseline window out of range")
+            self.case.adc[lead // 4, channel, lead % 4] = window
+
+            values = idle + wave.noise * self.rng.standard_normal(index.size)
+            if wave.kind == "ordinary":
+                amplitude = (wave.nir if nir else wave.green) * self.scale[channel]
+                centre = wave.surface + (wave.nir_shift if nir else 0.0)
+                values = values + amplitude * np.exp(-0.5 * ((bins - centre) / wave.sigma) ** 2)
+            for centre, green_amp, nir_amp, sigma in wave.extra:
+                amplitude = (nir_amp if nir else green_amp) * self.scale[channel]
+                values = values + amplitude * np.exp(-0.5 * ((bins - centre) / sigma) ** 2)
+            values = np.clip(np.rint(values), 0, FULL_SCALE).astype(np.uint16)
+            self.case.adc[index // 4, channel, index % 4] = values
+        self.mark_clips(first, wave)
+
+    def mark_clips(self, first, wave):
+        """Full-scale samples at (channel, gate bin) of wave.clips."""
+        for channel, bin_ in wave.clips:
+            sample = first + bin_
+            self.case.adc[sample // 4, channel, sample % 4] = FULL_SCALE
 
     def build(self, cycles=None):
         """Run the model for placement, write the waveforms, run it again."""
