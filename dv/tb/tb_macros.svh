@@ -1,0 +1,17 @@
+// ============================================================================
+// tb_macros.svh
+// Error reporting of the top-level testbench
+// ============================================================================
+
+`ifndef TB_MACROS_SVH
+`define TB_MACROS_SVH
+
+// Counts the error for the final verdict and reports it. ARGS is the
+// parenthesized argument list of $error.
+`define TB_ERROR(ARGS) \
+  begin \
+    tb_pkg::errors++; \
+    $error ARGS; \
+  end
+
+`endif
