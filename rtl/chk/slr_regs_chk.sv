@@ -157,8 +157,19 @@ module slr_regs_chk
   // Reset
   // --------------------------------------------------------------------------
 
+  // With a random start state the reset may be low from time 0, so its fall
+  // never reaches the flops and they clear only at the first rising edge. The
+  // check starts after that edge.
+  logic armed;
+
+  initial begin
+    armed = 1'b0;
+    @(posedge clk);
+    armed = 1'b1;
+  end
+
   a_no_transfer_in_reset :
-  assert property (@(posedge clk) !rst_n |->
+  assert property (@(posedge clk) armed && !rst_n |->
       !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid &&
       !s_axil_rvalid && !m_rec_tvalid)
   else $error("slr_regs: a port takes a transfer in reset");
