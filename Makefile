@@ -99,7 +99,7 @@ accuracy:
 	rm -f $(ACCURACY_CASES:%=$(BUILD_DIR)/sim/%.records)
 	status=0; \
 	$(PYTHON) dv/scripts/run_tests.py --sim $(SIM) -j $(JOBS) \
-	  --filter '^($(subst $(SPACE),|,$(ACCURACY_CASES)))$$' --known-issues /dev/null || status=1; \
+	  --filter '^($(subst $(SPACE),|,$(ACCURACY_CASES)))$$' --no-known-issues || status=1; \
 	for case in $(ACCURACY_CASES); do \
 	  echo "=== $$case"; \
 	  $(PYTHON) dv/model/accuracy.py $(BUILD_DIR)/sim/$$case.records \

@@ -359,6 +359,8 @@ def parse_arguments(available):
                         help="wall-clock limit of one compile in seconds (default 3600)")
     parser.add_argument("--testlist", type=Path, default=TESTLIST)
     parser.add_argument("--known-issues", type=Path, default=KNOWN_ISSUES)
+    parser.add_argument("--no-known-issues", action="store_true",
+                        help="count every failure, listed or not")
     return parser.parse_args()
 
 
@@ -373,7 +375,7 @@ def main():
 
     try:
         tests = read_testlist(arguments.testlist.resolve())
-        known = read_known_issues(arguments.known_issues.resolve())
+        known = {} if arguments.no_known_issues else read_known_issues(arguments.known_issues.resolve())
     except ListError as error:
         print(f"error: {error}", file=sys.stderr)
         print("0 passed, 1 failed")
