@@ -76,7 +76,8 @@ class Accumulator:
 
     def shot(self, k, shots, deferred, samples, clip, noise, fraction):
         contributes = not deferred or (shots == 1 and readings.N1_IS_SINGLE_SHOT)
-        added = samples if contributes else np.zeros_like(samples)
+        written = contributes or (k == 0 and not readings.DEFERRED_FIRST_WRITES_ZERO)
+        added = samples if written else np.zeros_like(samples)
         if k == 0:
             total = added.astype(np.int64)
             self.clip[:] = False

@@ -846,6 +846,362 @@ def case_seq_output(build, name, seed):
     return complete(scn, checks)
 
 
+# ------------------------------------------------------------------------------
+# Accumulation checks (sections 5.1 to 5.4)
+# ------------------------------------------------------------------------------
+class OwnGates:
+    """Gate samples, clip marks and noise of each shot, recomputed from the
+    stimulus alone (sections 2.1 and 4.4)."""
+
+    def __init__(self, case):
+        figures = FIGURES[case.build]
+        valid = case.adc_valid.astype(bool)
+        samples = np.where(valid[:, :, None], case.adc.astype(np.int64), 0)
+        self.samples = samples.transpose(1, 0, 2).reshape(figures.channels, -1)
+        self.valid = np.repeat(valid.T, 4, axis=1)
+        self.gate = figures.gate
+
+    def of(self, shot):
+        first = shot.first
+        window = self.samples[:, first - 64:first]
+        baseline = (window.sum(axis=1) + 32) // 64
+        noise = np.abs(np.diff(window, axis=1)).sum(axis=1) // 4
+        raw = self.samples[:, first:first + self.gate]
+        valid = self.valid[:, first:first + self.gate]
+        return np.where(valid, raw - baseline[:, None], 0), (raw == 4095) & valid, noise
+
+
+def root_half_up(count):
+    """R(n) = round(32768 / sqrt(n)) half up, R(0) = 0, from the largest odd
+    m = 2r - 1 with m * m * n <= 2^32."""
+    if count == 0:
+        return 0
+    odd = math.isqrt((1 << 32) // count)
+    if odd % 2 == 0:
+        odd -= 1
+    return (odd + 1) // 2
+
+
+def require_accumulation(scn, result):
+    """Every record of a sequence against the shots' own gates: single-shot
+    records stream their own samples, the N-shot record the sum of the shots
+    that were not deferred, with their count, noise, clip marks and mean T0
+    fraction, and a range from the sequence's bound delay."""
+    figures = scn.figures
+    gates = OwnGates(scn.case)
+    shots = result.shots
+    for index, shot in enumerate(shots):
+        if shot.record is None:
+            continue
+        fields = unpack_record(shot.record)
+        flags = fields["FLAGS"]
+        where = f"seq {shot.seq} k={shot.k}/{shot.shots}"
+        final = shot.k == shot.shots - 1
+        require(bool(flags & FLAG["FINAL"]) == final and fields["K"] == shot.k, f"{where}: K, FINAL")
+        require(not flags & FLAG["SATURATED"], f"{where}: SATURATED")
+        if final and shot.shots > 1:
+            sequence = shots[index - shot.shots + 1:index + 1]
+            require([s.k for s in sequence] == list(range(shot.shots)), f"{where}: sequence")
+            contributing = [s for s in sequence if s.deferral == 0]
+            total = np.zeros((figures.channels, figures.gate), dtype=np.int64)
+            clip = np.zeros((figures.channels, figures.gate), dtype=bool)
+            noise = np.zeros(figures.channels, dtype=np.int64)
+            for other in contributing:
+                own, own_clip, own_noise = gates.of(other)
+                total += own
+                clip |= own_clip
+                noise += own_noise
+            count = len(contributing)
+            fraction = sum(s.t0_fraction for s in contributing) // count if count else 0
+            delay = sequence[0].bound_delay
+        else:
+            total, clip, noise = gates.of(shot)
+            count, fraction, delay = 1, shot.t0_fraction, shot.placed_delay
+        streamed = shot.streamed
+        require(np.array_equal(streamed.samples, total), f"{where}: streamed samples")
+        require(np.array_equal(streamed.clip, clip), f"{where}: clip marks")
+        require(np.array_equal(streamed.noise, noise), f"{where}: noise sums")
+        require(fields["COUNT"] == count, f"{where}: COUNT {fields['COUNT']}, expected {count}")
+
+        settings = shot.active
+        weights, shift, enable = settings.weights, settings.combine_shift, settings.ch_enable
+        green = sum(weights[c] * int(noise[c]) for c in figures.green if enable[c])
+        nir = weights[figures.nir] * int(noise[figures.nir]) if enable[figures.nir] else 0
+        lane = [min(dsp.LIMIT_20, total_noise * root_half_up(count) >> (15 + shift))
+                for total_noise in (green, nir)]
+        require(shot.lanes["lane_noise"] == lane, f"{where}: lane noise")
+
+        surface = reported(shot)
+        if surface.found:
+            expected = min(max(256 * delay + surface.position + fraction, 0), dsp.LIMIT_24)
+            require(fields["SURF_RANGE"] == expected, f"{where}: SURF_RANGE")
+        else:
+            require(flags & FLAG["NO_SURFACE"] and fields["SURF_RANGE"] == 0, f"{where}: no surface")
+
+
+def aim_surfaces(scn, targets):
+    """targets: {trigger cycle: range in samples from the outgoing pulse}. The
+    return of each shot is drawn at bin range - placed delay - T0 fraction /
+    256, so the shots of a sequence see one target through their own T0
+    phases. Returns the placement run."""
+    placement = run(scn)
+    by_trigger = {shot.trigger: shot for shot in placement.shots}
+    for cycle, target in targets.items():
+        shot = by_trigger[cycle]
+        surface = target - shot.placed_delay - shot.t0_fraction / 256.0
+        scn.waves[cycle] = dataclasses.replace(scn.waves[cycle], surface=surface)
+    return placement
+
+
+def range_error(record, target):
+    return unpack_record(record)["SURF_RANGE"] / 256.0 - target
+
+
+def sequences_of(result):
+    """Lists of shots, one per sequence, in trigger order."""
+    groups = []
+    for shot in result.shots:
+        if shot.k == 0 or not groups:
+            groups.append([])
+        groups[-1].append(shot)
+    return groups
+
+
+# ------------------------------------------------------------------------------
+# accum_n4: sequences of four shots with random T0 phases
+# ------------------------------------------------------------------------------
+def case_accum_n4(build, name, seed):
+    large = build == "large"
+    scn = Scenario(name, build, 60000, seed)
+    values = profile(build, {regs.SHOTS: 4})
+    start = setup(scn, values, gain_table(seed))
+    gate = scn.figures.gate
+    delay = values[regs.GATE_DELAY]
+    period = 768 if large else 500
+    targets = {}
+    cycle = start
+    for sequence in range(4):
+        target = delay + float(scn.rng.uniform(60, gate - 80))
+        nir = 0.0 if sequence == 2 else 250.0
+        for k in range(4):
+            at = cycle + int(scn.rng.integers(0, 40))
+            scn.trigger(at, Wave(green=200.0, nir=nir))
+            targets[at] = target
+            cycle += period
+    aim_surfaces(scn, targets)
+
+    def checks(result):
+        require_one_record_per_trigger(result)
+        require_accumulation(scn, result)
+        require([s.k for s in result.shots] == [0, 1, 2, 3] * 4, "k pattern")
+        spread = 0
+        for sequence in sequences_of(result):
+            last = sequence[-1]
+            fields = unpack_record(last.record)
+            for shot in sequence:
+                require(reported(shot).found, f"seq {shot.seq}: surface")
+                error = range_error(shot.record, targets[shot.trigger])
+                limit = 0.5 if shot is last else 1.0
+                require(abs(error) < limit, f"seq {shot.seq}: range off by {error:.2f}")
+            require(fields["SURF_AMP"] < dsp.AMP_LIMIT, f"seq {last.seq}: amplitude held")
+            mean = sum(s.t0_fraction for s in sequence) // 4
+            spread += abs(mean - last.t0_fraction) >= 48
+        require(spread >= 2, "mean fraction far from the last shot's own in two sequences")
+        require(not result.shots[11].flags & FLAG["SURF_NIR"], "green surface in sequence 2")
+    return complete(scn, checks)
+
+
+# ------------------------------------------------------------------------------
+# accum_max: full sequences at the build's largest N with a weak surface
+# ------------------------------------------------------------------------------
+WEAK = {
+    # build: green and NIR amplitude, span of the drawn gate bins or None
+    "small": (14.0, 11.0, None),
+    "large": (5.0, 5.0, 128),
+}
+
+
+def case_accum_max(build, name, seed):
+    large = build == "large"
+    figures = FIGURES[build]
+    most = figures.max_shots
+    scn = Scenario(name, build, 60000 + 1600 * most, seed)
+    values = profile(build, {regs.SHOTS: most})
+    start = setup(scn, values, gain_table(seed))
+    gate = figures.gate
+    delay = values[regs.GATE_DELAY]
+    period = 768 if large else 500
+    green, nir, half_span = WEAK[build]
+    targets = {}
+    cycle = start
+    for sequence in range(2):
+        if sequence == 1:
+            # SHOTS above the build's maximum is taken as the maximum
+            scn.next_op = cycle - period + 200
+            scn.write(regs.SHOTS, 127)
+            scn.write(regs.CTRL, regs.CTRL_ENABLE | regs.CTRL_COMMIT)
+        bin_ = float(scn.rng.uniform(160, gate - 200))
+        target = delay + bin_
+        span = None
+        if half_span is not None:
+            low = int(bin_) - half_span
+            span = (low, low + 2 * half_span)
+        for k in range(most):
+            at = cycle + int(scn.rng.integers(0, 40))
+            scn.trigger(at, Wave(green=green, nir=nir, span=span))
+            targets[at] = target
+            cycle += period
+    aim_surfaces(scn, targets)
+
+    def checks(result):
+        require_one_record_per_trigger(result)
+        require_accumulation(scn, result)
+        shots = result.shots
+        require([s.k for s in shots] == list(range(most)) * 2, "k pattern")
+        require(shots[most].copy[regs.SHOTS] == 127 and shots[most].shots == most, "N clamped")
+        require(shots[most].gen == shots[0].gen + 1, "second sequence in a new generation")
+        for sequence in sequences_of(result):
+            last = sequence[-1]
+            require(reported(last).found, f"seq {last.seq}: the sum finds the surface")
+            error = range_error(last.record, targets[last.trigger])
+            require(abs(error) < 0.5, f"seq {last.seq}: range off by {error:.2f}")
+            missed = [s.seq for s in sequence[:-1] if s.flags & FLAG["NO_SURFACE"]]
+            require(len(missed) == most - 1, f"single shots missing the surface: {len(missed)}")
+    return complete(scn, checks)
+
+
+# ------------------------------------------------------------------------------
+# accum_deferred: deferred shots inside a sequence, last and first
+# ------------------------------------------------------------------------------
+def case_accum_deferred(build, name, seed):
+    large = build == "large"
+    figures = FIGURES[build]
+    scn = Scenario(name, build, 80000, seed)
+    values = profile(build, {regs.SHOTS: 4})
+    start = setup(scn, values, gain_table(seed))
+    gate = figures.gate
+    delay = values[regs.GATE_DELAY]
+    period = 900 if large else 560
+    early = 500 if large else 300
+    # Deferred shots of sequences A to E, by k
+    plan = [(1,), (0,), (3,), (0, 1, 2, 3), ()]
+    targets = {}
+    deferred_triggers = []
+    previous = None
+    was_deferred = False
+    for deferred in plan:
+        bin_ = float(scn.rng.uniform(gate * 0.55, gate - 80))
+        for k in range(4):
+            if previous is None:
+                at = start
+            elif k in deferred:
+                at = previous + early
+            elif was_deferred:
+                at = max(previous + period, next_free_cycle(scn))
+            else:
+                at = previous + period + int(scn.rng.integers(0, 20))
+            wave = Wave(green=200.0, nir=250.0)
+            if k in deferred and len(deferred) == 1:
+                # A noisy baseline and a clip in the sequence's surface
+                # window: neither may reach the N-shot record
+                wave = Wave(green=200.0, nir=250.0, baseline_noise=25.0,
+                            clips=[(figures.nir, int(round(bin_)) + 2)])
+                deferred_triggers.append(at)
+            scn.trigger(at, wave)
+            targets[at] = delay + bin_
+            previous = at
+            was_deferred = k in deferred
+    aim_surfaces(scn, targets)
+
+    def checks(result):
+        require_one_record_per_trigger(result)
+        require_accumulation(scn, result)
+        groups = sequences_of(result)
+        require(len(groups) == len(plan), "sequences")
+        for group, deferred in zip(groups, plan):
+            got = tuple(s.k for s in group if s.deferral)
+            require(got == deferred, f"deferred shots {got}, planned {deferred}")
+            last = group[-1]
+            fields = unpack_record(last.record)
+            require(fields["COUNT"] == 4 - len(deferred), "COUNT")
+            if len(deferred) == 4:
+                require(last.flags & FLAG["NO_SURFACE"], "no surface without contributions")
+                continue
+            require(reported(last).found, f"seq {last.seq}: surface")
+            require(not last.flags & FLAG["SURF_CLIPPED"], f"seq {last.seq}: clip of a deferred shot")
+            error = range_error(last.record, targets[last.trigger])
+            require(abs(error) < 0.5, f"seq {last.seq}: range off by {error:.2f}")
+        last_deferred = groups[plan.index((3,))][-1]
+        require(last_deferred.placed_delay != last_deferred.bound_delay
+                and last_deferred.flags & FLAG["DEFERRED"], "deferred last shot")
+        for at in deferred_triggers:
+            # A deferred single-shot record is ranged from its placed delay
+            shot = next(s for s in result.shots if s.trigger == at)
+            error = range_error(shot.record, targets[at])
+            require(shot.k == 3 or abs(error) < 1.0, f"seq {shot.seq}: own range off by {error:.2f}")
+    return complete(scn, checks)
+
+
+def next_free_cycle(scn, margin=40):
+    """A trigger cycle whose gate needs no deferral after the last shot."""
+    shots = run(scn).shots
+    last = shots[-1]
+    reference = next(s for s in reversed(shots) if s.deferral == 0)
+    lead = reference.first // 4 - reference.trigger
+    return last.last + 128 - lead + margin
+
+
+# ------------------------------------------------------------------------------
+# accum_disable: ENABLE cleared in mid-sequence
+# ------------------------------------------------------------------------------
+def case_accum_disable(build, name, seed):
+    scn = Scenario(name, build, 60000, seed)
+    values = profile(build, {regs.SHOTS: 4})
+    start = setup(scn, values, gain_table(seed))
+    gate = scn.figures.gate
+    delay = values[regs.GATE_DELAY]
+    period = 560
+    targets = {}
+    cycle = start
+    # Counted shots per part; after parts 0 and 2 ENABLE is cleared and set
+    parts = [2, 4, 3, 4]
+    for part, count in enumerate(parts):
+        target = delay + float(scn.rng.uniform(60, gate - 80))
+        for k in range(count):
+            scn.trigger(cycle, Wave(green=200.0, nir=250.0))
+            targets[cycle] = target
+            cycle += period
+        if part == 0:
+            # Cleared with the last shot's gate still to come, a trigger
+            # while disabled, then set again
+            scn.next_op = cycle - period + 150
+            scn.write(regs.CTRL, 0)
+            scn.trigger(cycle, Wave(green=200.0, nir=250.0))
+            scn.next_op = cycle + 100
+            scn.write(regs.CTRL, regs.CTRL_ENABLE)
+            cycle += period
+        elif part == 2:
+            # Cleared and set again with no trigger between
+            scn.next_op = cycle - period // 2
+            scn.write(regs.CTRL, 0)
+            scn.write(regs.CTRL, regs.CTRL_ENABLE)
+    aim_surfaces(scn, targets)
+
+    def checks(result):
+        require_one_record_per_trigger(result)
+        require_accumulation(scn, result)
+        shots = result.shots
+        require(len(shots) == sum(parts), "the trigger while disabled is not counted")
+        require([s.k for s in shots] == [0, 1, 0, 1, 2, 3, 0, 1, 2, 0, 1, 2, 3], "k pattern")
+        finals = [s.seq for s in shots if s.flags & FLAG["FINAL"]]
+        require(finals == [shots[5].seq, shots[12].seq], f"FINAL records {finals}")
+        for shot in (shots[5], shots[12]):
+            require(unpack_record(shot.record)["COUNT"] == 4, "COUNT of a restarted sequence")
+            error = range_error(shot.record, targets[shot.trigger])
+            require(abs(error) < 0.5, f"seq {shot.seq}: range off by {error:.2f}")
+    return complete(scn, checks)
+
+
 CASE_TABLE = {
     "smoke": case_smoke,
     "pulses_in_air": case_pulses_in_air,
@@ -858,6 +1214,18 @@ CASE_TABLE = {
     "commit_refused": case_commit_refused,
     "deferred_n1": case_deferred_n1,
     "seq_output": case_seq_output,
+    "accum_n4": case_accum_n4,
+    "accum_n16": case_accum_max,
+    "accum_n64": case_accum_max,
+    "accum_deferred": case_accum_deferred,
+    "accum_disable": case_accum_disable,
+}
+
+# Cases made for one build only
+CASE_BUILDS = {
+    "accum_n16": ("small",),
+    "accum_n64": ("large",),
+    "accum_disable": ("small",),
 }
 
 
@@ -867,7 +1235,7 @@ CASE_TABLE = {
 def all_cases():
     names = []
     for stem in CASE_TABLE:
-        for build in BUILDS:
+        for build in CASE_BUILDS.get(stem, BUILDS):
             names.append((f"{stem}_{build}", stem, build))
     return names
 

@@ -62,3 +62,9 @@ T0_BEFORE_START = 0
 # single-shot record, so a deferred shot contributes to its own sum and uses
 # its placed delay and its own fraction. Only the accumulator path uses it.
 N1_IS_SINGLE_SHOT = True
+
+# Section 5.1: shot k = 0 writes its samples, and a deferred shot adds zero. A
+# deferred first shot of a sequence with N > 1 writes zeros, so the sum holds
+# only the later shots that were not deferred. Its clip marks, noise and T0
+# fraction are left out like those of any deferred shot.
+DEFERRED_FIRST_WRITES_ZERO = True
