@@ -406,6 +406,35 @@ module slr_accum_chk
     $error("slr_accum: record result before its fraction mean");
   end
 
+  // --------------------------------------------------------------------------
+  // Memory map
+  // --------------------------------------------------------------------------
+
+  // Beat j of a gate is read from bank j mod 2 at word j / 2
+  logic [GATE_BEAT_W-1:0] map_count_q;
+  logic [GATE_BEAT_W-1:0] map_beat_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_count_q <= '0;
+      map_beat_s1 <= '0;
+    end else if (capture_accum_valid) begin
+      map_beat_s1 <= capture_accum_beat.first ? '0 : map_count_q;
+      map_count_q <= (capture_accum_beat.first ? '0 : map_count_q) + 1'b1;
+    end
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_map
+    a_read_map :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bank_read[bank] |-> map_beat_s1[0] == 1'(bank) &&
+        bank_addr[bank] == map_beat_s1[GATE_BEAT_W-1:1])
+    else begin
+      failures++;
+      $error("slr_accum: beat %0d read from bank %0d word %0d", map_beat_s1, bank, bank_addr[bank]);
+    end
+  end
+
 endmodule
 
 bind slr_accum slr_accum_chk u_slr_accum_chk (.*);
