@@ -428,16 +428,18 @@ bottom threshold is thr\ :sub:`b`\ (*b*) = floor(floor(*L*\ :sub:`green` ×
 *G*\ (*b*) / 4096) × BOT_FACTOR / 4096), and a bin is above when *r*\ (*b*) >
 thr\ :sub:`b`\ (*b*).
 
-The merged width is the number of consecutive above bins from *s* on,
-through the blanking interval, capped at 255. The record is flagged SHALLOW
-when it exceeds ``SHALLOW_LIMIT``. Volume backscatter that the decay table
-describes leaves no residual, so it does not set the flag.
+The merged width is the number of above bins from *s* + 1 to *s* +
+``BOT_BLANK``, inside the blanking interval. The record is flagged SHALLOW
+when it exceeds ``SHALLOW_LIMIT``, because a bottom that close to the surface
+merges with the surface return and cannot be a candidate. Volume backscatter
+and the surface return's own tail, which the decay table describes, leave no
+residual, so they do not set the flag.
 
 Bins *s* to *s* + ``BOT_BLANK`` are blanked. From bin *s* + ``BOT_BLANK`` + 1
 on, a candidate opens at an above bin and closes at the fourth consecutive
 bin that is not above, or at the gate's last bin. Shorter gaps stay inside
 the candidate, so runs closer than 4 bins merge and at most one candidate
-closes per beat. A candidate's width is the number of its above bins (capped
+closes per beat, besides the one that the gate's end may close. A candidate's width is the number of its above bins (capped
 at 63), its bin *m* is the first of its above bins holding the largest
 residual, and its amplitude is *r*\ (*m*). Its confidence is
 
@@ -465,9 +467,12 @@ The depth and the horizontal offset follow from the water path *W*, the beam
 sine σ of the shot's nav beat (signed Q1.15, section 7) and ``GROUP_INDEX``
 *n* (Q2.14). The in-water sine and cosine (Q1.15) are
 
-    sin\ :sub:`w` = min(32767, floor(\|σ\| × 16384 / n))
+    sin\ :sub:`w` = min(32767, floor((32768 \|σ\| + n) / (2n)))
 
-    cos\ :sub:`w` = floor(sqrt(2^30 − sin\ :sub:`w`\ ^2))
+    cos\ :sub:`w` = floor((isqrt(2^32 − 4 sin\ :sub:`w`\ ^2) + 1) / 2)
+
+both rounded to nearest, because truncating both loses up to 2.4 mm at 60 m.
+``isqrt`` is the integer square root (floor).
 
 and the path length in millimetres (Q.8) is *P* = floor(*W* × 1,598,893 /
 *n*), where 1,598,893 is round(2^14 × *c* / (2 × 1.536 GHz)) with *c* in
@@ -651,11 +656,11 @@ Offset          Name                Access Fields (default)
 0x170           SURF_FACTOR         RW     [15:0] green, [31:16] NIR, Q8.8 (1024, 1024)
 0x174           SURF_WINDOW         RW     [5:0] bins (8)
 0x178           LANE_OFFSET         RW     [15:0] green, [31:16] NIR, signed Q8.8 (0, 0)
-0x180           BOT_BLANK           RW     [9:0] bins (16)
+0x180           BOT_BLANK           RW     [9:0] bins (24)
 0x184           BOT_FACTOR          RW     [15:0] Q8.8 (1024)
 0x188           BOT_WIDTH           RW     [5:0] minimum (1), [13:8] maximum (63)
 0x18C           BOT_CONF_MIN        RW     [4:0] (0)
-0x190           SHALLOW_LIMIT       RW     [7:0] bins (32)
+0x190           SHALLOW_LIMIT       RW     [7:0] bins (3)
 0x194           DECAY_STEP          RW     [1:0] log2 bins per decay-table entry (0)
 0x198           GROUP_INDEX         RW     [15:0] Q2.14 (21955, that is 1.34)
 0x200 + 4t      COEF_GREEN[t]       RW     [11:0] signed, t = 0 to 23 (0)

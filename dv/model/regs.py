@@ -145,11 +145,11 @@ def setting_table(figures):
         (SURF_FACTOR, "SURF_FACTOR", 0xFFFFFFFF, 1024 | 1024 << 16),
         (SURF_WINDOW, "SURF_WINDOW", 0x3F, 8),
         (LANE_OFFSET, "LANE_OFFSET", 0xFFFFFFFF, 0),
-        (BOT_BLANK, "BOT_BLANK", 0x3FF, 16),
+        (BOT_BLANK, "BOT_BLANK", 0x3FF, 24),
         (BOT_FACTOR, "BOT_FACTOR", 0xFFFF, 1024),
         (BOT_WIDTH, "BOT_WIDTH", 0x3F3F, 1 | 63 << 8),
         (BOT_CONF_MIN, "BOT_CONF_MIN", 0x1F, 0),
-        (SHALLOW_LIMIT, "SHALLOW_LIMIT", 0xFF, 32),
+        (SHALLOW_LIMIT, "SHALLOW_LIMIT", 0xFF, 3),
         (DECAY_STEP, "DECAY_STEP", 0x3, 0),
         (GROUP_INDEX, "GROUP_INDEX", 0xFFFF, 21955),
     ]

@@ -195,11 +195,11 @@ package tb_pkg;
                                       {16'd1024, 16'd1024}));
     table_out.push_back(make_register(REG_SURF_WINDOW, "SURF_WINDOW", 32'h3F, 32'd8));
     table_out.push_back(make_register(REG_LANE_OFFSET, "LANE_OFFSET", 32'hFFFF_FFFF, 32'd0));
-    table_out.push_back(make_register(REG_BOT_BLANK, "BOT_BLANK", 32'h3FF, 32'd16));
+    table_out.push_back(make_register(REG_BOT_BLANK, "BOT_BLANK", 32'h3FF, 32'd24));
     table_out.push_back(make_register(REG_BOT_FACTOR, "BOT_FACTOR", 32'hFFFF, 32'd1024));
     table_out.push_back(make_register(REG_BOT_WIDTH, "BOT_WIDTH", 32'h3F3F, 32'h3F01));
     table_out.push_back(make_register(REG_BOT_CONF_MIN, "BOT_CONF_MIN", 32'h1F, 32'd0));
-    table_out.push_back(make_register(REG_SHALLOW_LIMIT, "SHALLOW_LIMIT", 32'hFF, 32'd32));
+    table_out.push_back(make_register(REG_SHALLOW_LIMIT, "SHALLOW_LIMIT", 32'hFF, 32'd3));
     table_out.push_back(make_register(REG_DECAY_STEP, "DECAY_STEP", 32'h3, 32'd0));
     table_out.push_back(make_register(REG_GROUP_INDEX, "GROUP_INDEX", 32'hFFFF, 32'd21955));
     for (int t = 0; t < TAPS; t++) begin
