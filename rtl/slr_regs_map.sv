@@ -243,11 +243,11 @@ module slr_regs_map
     value.nir_gain      = GAIN_W'(4096);
     value.surf_factor   = {NUM_LANES{FACTOR_W'(1024)}};
     value.surf_window   = WINDOW_W'(8);
-    value.bot_blank     = BLANK_W'(16);
+    value.bot_blank     = BLANK_W'(24);
     value.bot_factor    = FACTOR_W'(1024);
     value.bot_width_min = WIDTH_W'(1);
     value.bot_width_max = WIDTH_W'(63);
-    value.shallow_limit = 8'd32;
+    value.shallow_limit = 8'd3;
     value.group_index   = INDEX_W'(21955);
     value.track_step    = DELAY_W'(64);
     value.track_hold    = HOLD_W'(8);
