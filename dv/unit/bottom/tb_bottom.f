@@ -1,0 +1,1 @@
+dv/unit/bottom/tb_bottom.sv

@@ -1,0 +1,1181 @@
+// ============================================================================
+// tb_bottom.sv : bottom detector unit testbench
+// ============================================================================
+
+module tb_bottom;
+
+  import slr_pkg::*;
+  import slr_bottom_pkg::SURF_START_LATENCY;
+  import slr_bottom_pkg::BOTTOM_LATENCY;
+
+  // --------------------------------------------------------------------------
+  // Settings
+  // --------------------------------------------------------------------------
+
+  localparam longint CYCLE_LIMIT = 20_000_000;
+  localparam int S = GATE_SAMPLES;
+  localparam int BEATS = GATE_BEATS;
+  localparam int LATENCY_LIMIT = 60;
+  localparam int SURF_RESULT_LATENCY = 20;
+  localparam int NIR_WAIT = 16;
+  localparam int SHIFT_LIMIT = 16;
+  localparam int WINDOW_SPAN = 31;
+  localparam int FILT_HIGH = 2 ** (FILT_W - 1) - 1;
+  localparam int FILT_LOW = -(2 ** (FILT_W - 1));
+  localparam int POS_HIGH = 2 ** POS_W - 1;
+  localparam int WATER_HIGH = 2 ** WATER_PATH_W - 1;
+  localparam int ENTRIES = TABLE_ENTRIES;
+  localparam int KEPT = 8;
+  localparam int RUN_CYCLES = BEATS + BOTTOM_LATENCY + 4;
+  localparam int CONF_HIGH = 31;
+  localparam int RANDOM_W = 2048;
+
+  typedef enum int {
+    TABLE_ZERO,
+    TABLE_EXP,
+    TABLE_RANDOM,
+    TABLE_FULL,
+    TABLE_STEPS
+  } table_e;
+
+  // --------------------------------------------------------------------------
+  // Clock, reset and the unit
+  // --------------------------------------------------------------------------
+
+  logic                           clk;
+  logic                           rst_n;
+  proc_set_t                      regs_bottom_settings;
+  logic                           regs_bottom_table_bank;
+  table_req_t                     regs_bottom_table_req;
+  table_rsp_t                     bottom_regs_table_rsp;
+  logic                           mfilt_bottom_valid;
+  filt_beat_t                     mfilt_bottom_beat;
+  lane_desc_t                     mfilt_bottom_desc;
+  surf_start_t    [NUM_LANES-1:0] surf_bottom_start;
+  logic                           surf_bottom_valid;
+  surf_result_t                   surf_bottom_result;
+  logic                           bottom_regs_valid;
+  bottom_result_t                 bottom_regs_result;
+  longint                         cycle = 0;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > CYCLE_LIMIT) begin
+      $fatal(1, "tb_bottom: cycle limit %0d reached", CYCLE_LIMIT);
+    end
+  end
+
+  slr_bottom u_dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .regs_bottom_settings  (regs_bottom_settings),
+      .regs_bottom_table_bank(regs_bottom_table_bank),
+      .regs_bottom_table_req (regs_bottom_table_req),
+      .bottom_regs_table_rsp (bottom_regs_table_rsp),
+      .mfilt_bottom_valid    (mfilt_bottom_valid),
+      .mfilt_bottom_beat     (mfilt_bottom_beat),
+      .mfilt_bottom_desc     (mfilt_bottom_desc),
+      .surf_bottom_start     (surf_bottom_start),
+      .surf_bottom_valid     (surf_bottom_valid),
+      .surf_bottom_result    (surf_bottom_result),
+      .bottom_regs_valid     (bottom_regs_valid),
+      .bottom_regs_result    (bottom_regs_result)
+  );
+
+  // --------------------------------------------------------------------------
+  // Gate under test
+  // --------------------------------------------------------------------------
+
+  // Filtered green samples, gain and noise of the gate, the settings the
+  // gate is processed with, and the surface decisions of both lanes
+  int           gate_y              [        S];
+  int           gate_gain           [        S];
+  int           gate_noise;
+  proc_set_t    gate_set;
+  bit           gate_has            [NUM_LANES];
+  int           gate_bin            [NUM_LANES];
+  int           gate_decision       [NUM_LANES];
+  int           gate_pos            [NUM_LANES];
+  int           gate_reset_at;
+  bit           gate_scramble;
+
+  filt_beat_t   junk_beat;
+  lane_desc_t   junk_desc;
+  surf_result_t junk_result;
+  proc_set_t    junk_settings;
+
+  // Decay table banks as software wrote them
+  int           table_bank_mem      [        2] [ENTRIES];
+  bit           active_bank;
+
+  // Model outputs kept for the statistics
+  int           model_candidates;
+  int           model_start_lane;
+  int           model_merged;
+
+  int           errors;
+  int           gates_run;
+  int           results_checked;
+  int           stat_found;
+  int           stat_no_bottom;
+  int           stat_no_start;
+  int           stat_nir;
+  int           stat_green;
+  int           stat_shallow;
+  int           stat_overflow;
+  int           stat_edge;
+  int           stat_conf_full;
+  int           stat_resets;
+  int           stat_step           [        4];
+  int           stat_frac_pos;
+  int           stat_frac_neg;
+  int           stat_water_clamp;
+  int           stat_shallow_turbid;
+  int           stat_clear_turbid;
+  int           stat_shallow_merged;
+
+  // --------------------------------------------------------------------------
+  // Arithmetic helpers
+  // --------------------------------------------------------------------------
+
+  function automatic longint clamp_long(longint value, longint low, longint high);
+    if (value < low) return low;
+    if (value > high) return high;
+    return value;
+  endfunction
+
+  function automatic int clamp_int(int value, int low, int high);
+    if (value < low) return low;
+    if (value > high) return high;
+    return value;
+  endfunction
+
+  function automatic int rand_range(int low, int high);
+    if (high <= low) return low;
+    return low + int'($urandom_range(0, high - low));
+  endfunction
+
+  function automatic int offset_value(logic [OFFSET_W-1:0] offset);
+    return int'(signed'(offset));
+  endfunction
+
+  // Decay value for n bins past the start, interpolated between entries
+  function automatic longint decay_at(int n, int step_log2);
+    int     index;
+    int     rest;
+    longint entry0;
+    longint entry1;
+    index  = n >> step_log2;
+    rest   = n - (index << step_log2);
+    entry0 = longint'(table_bank_mem[active_bank][(index>ENTRIES-1)?ENTRIES-1 : index]);
+    entry1 = longint'(table_bank_mem[active_bank][(index+1>ENTRIES-1)?ENTRIES-1 : index+1]);
+    return entry0 + (((entry1 - entry0) * rest) >>> step_log2);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Reference of the bottom search, whole gate at once
+  // --------------------------------------------------------------------------
+
+  function automatic bottom_result_t model_gate();
+    bottom_result_t result;
+    int             start;
+    int             shift;
+    longint         amp;
+    longint         resid        [S];
+    longint         threshold    [S];
+    bit             above        [S];
+    int             merged;
+    int             first_bin;
+    bit             open;
+    int             gap;
+    int             width;
+    int             peak_bin;
+    int             cand_bin     [$];
+    int             cand_width   [$];
+    int             kept_bin     [$];
+    int             kept_width   [$];
+    int             insert_at;
+    int             chosen;
+    int             chosen_width;
+    int             conf;
+    longint         left;
+    longint         peak;
+    longint         right;
+    longint         num;
+    longint         den;
+    longint         frac;
+    longint         pos;
+    longint         pos_start;
+
+    result = '0;
+    model_candidates = 0;
+    model_merged = 0;
+
+    // Start rule
+    if (gate_has[LANE_NIR] && (!gate_has[LANE_GREEN]
+        || gate_decision[LANE_NIR] <= gate_decision[LANE_GREEN] + NIR_WAIT)) begin
+      shift = (offset_value(gate_set.lane_offset[LANE_NIR]) -
+               offset_value(gate_set.lane_offset[LANE_GREEN]) + 128) >>> 8;
+      shift = clamp_int(shift, -SHIFT_LIMIT, SHIFT_LIMIT);
+      start = clamp_int(gate_bin[LANE_NIR] + shift, 0, S - 1);
+      model_start_lane = LANE_NIR;
+    end else if (gate_has[LANE_GREEN]) begin
+      start = gate_bin[LANE_GREEN];
+      model_start_lane = LANE_GREEN;
+    end else begin
+      model_start_lane = -1;
+      return result;
+    end
+
+    // Residual and threshold
+    amp = (gate_y[start] < 0) ? 0 : longint'(gate_y[start]);
+    for (int bin = start; bin < S; bin++) begin
+      resid[bin] = longint'(gate_y[bin]) -
+          ((amp * decay_at(bin - start, int'(gate_set.decay_step))) >> 16);
+      threshold[bin] = (((longint'(gate_noise) * gate_gain[bin]) >> 12)
+                        * longint'(gate_set.bot_factor)) >> 12;
+      above[bin] = resid[bin] > threshold[bin];
+    end
+
+    // Merged width, above bins inside the blanking
+    merged = 0;
+    for (int bin = start + 1; bin <= start + int'(gate_set.bot_blank) && bin < S; bin++) begin
+      if (above[bin]) merged++;
+    end
+    model_merged = merged;
+    result.shallow = merged > int'(gate_set.shallow_limit);
+
+    // Candidates
+    first_bin = start + int'(gate_set.bot_blank) + 1;
+    open = 1'b0;
+    gap = 0;
+    width = 0;
+    peak_bin = 0;
+    for (int bin = first_bin; bin < S; bin++) begin
+      if (above[bin]) begin
+        if (!open) begin
+          open = 1'b1;
+          width = 0;
+          peak_bin = bin;
+        end else if (resid[bin] > resid[peak_bin]) begin
+          peak_bin = bin;
+        end
+        width = (width < 63) ? width + 1 : 63;
+        gap   = 0;
+      end else if (open) begin
+        gap++;
+        if (gap == 4) begin
+          cand_bin.push_back(peak_bin);
+          cand_width.push_back(width);
+          open = 1'b0;
+        end
+      end
+      if (bin == S - 1 && open) begin
+        cand_bin.push_back(peak_bin);
+        cand_width.push_back(width);
+        open = 1'b0;
+      end
+    end
+    model_candidates = cand_bin.size();
+
+    // Eight strongest, earlier first among equals
+    foreach (cand_bin[index]) begin
+      insert_at = kept_bin.size();
+      for (int rank = 0; rank < kept_bin.size(); rank++) begin
+        if (resid[cand_bin[index]] > resid[kept_bin[rank]]) begin
+          insert_at = rank;
+          break;
+        end
+      end
+      if (insert_at < KEPT) begin
+        kept_bin.insert(insert_at, cand_bin[index]);
+        kept_width.insert(insert_at, cand_width[index]);
+        if (kept_bin.size() > KEPT) begin
+          void'(kept_bin.pop_back());
+          void'(kept_width.pop_back());
+        end
+      end
+    end
+
+    // Last passing candidate
+    chosen = -1;
+    chosen_width = 0;
+    foreach (kept_bin[rank]) begin
+      int candidate_conf;
+      candidate_conf = (threshold[kept_bin[rank]] == 0) ? CONF_HIGH :
+          int'(clamp_long((4 * resid[kept_bin[rank]]) / threshold[kept_bin[rank]], 0,
+                          longint'(CONF_HIGH)));
+      if (kept_width[rank] >= int'(gate_set.bot_width_min)
+          && kept_width[rank] <= int'(gate_set.bot_width_max)
+          && candidate_conf >= int'(gate_set.bot_conf_min) && kept_bin[rank] > chosen) begin
+        chosen = kept_bin[rank];
+        chosen_width = kept_width[rank];
+      end
+    end
+    if (chosen < 0) begin
+      return result;
+    end
+
+    // Fit, position and water path
+    peak = resid[chosen];
+    conf = (threshold[chosen] == 0) ? CONF_HIGH :
+        int'(clamp_long((4 * peak) / threshold[chosen], 0, longint'(CONF_HIGH)));
+    frac = 0;
+    if (chosen != S - 1 && chosen != 0) begin
+      left  = resid[chosen-1];
+      right = resid[chosen+1];
+      num   = right - left;
+      den   = 2 * (2 * peak - left - right);
+      if (den > 0) begin
+        frac = clamp_long((256 * ((num < 0) ? -num : num)) / den, 0, 128);
+        frac = (num < 0) ? -frac : frac;
+      end
+    end
+    pos = 256 * longint'(chosen) + frac + longint'(offset_value(gate_set.lane_offset[LANE_GREEN]));
+    pos = clamp_long(pos, 0, longint'(POS_HIGH));
+    pos_start = longint'(gate_pos[model_start_lane]);
+
+    result.found = 1'b1;
+    result.edge_hit = chosen == S - 1;
+    result.pos = POS_W'(pos);
+    result.amp = FILT_W'(peak);
+    result.width = WIDTH_W'(chosen_width);
+    result.conf = CONF_W'(conf);
+    result.water_path = WATER_PATH_W'(clamp_long(pos - pos_start, 0, WATER_HIGH));
+    if (frac > 0) stat_frac_pos++;
+    if (frac < 0) stat_frac_neg++;
+    if (pos - pos_start < 0 || pos - pos_start > longint'(WATER_HIGH)) stat_water_clamp++;
+    return result;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Decay table access
+  // --------------------------------------------------------------------------
+
+  task automatic table_access(input bit write, input int address, input logic [31:0] data,
+                              output logic [31:0] read_data);
+    regs_bottom_table_req.req   = 1'b1;
+    regs_bottom_table_req.we    = write;
+    regs_bottom_table_req.addr  = TABLE_ADDR_W'(address);
+    regs_bottom_table_req.wdata = data;
+    do begin
+      @(negedge clk);
+    end while (!bottom_regs_table_rsp.ack);
+    // The request stays until the acknowledge has been sampled
+    read_data = bottom_regs_table_rsp.rdata;
+    @(negedge clk);
+    regs_bottom_table_req = '0;
+  endtask
+
+  // Writes the inactive bank, reads part of it back, then swaps banks
+  task automatic load_table(input table_e kind, input int scale);
+    int          entry     [ENTRIES];
+    logic [31:0] read_data;
+    int          inactive;
+    inactive = int'(!active_bank);
+    for (int index = 0; index < ENTRIES; index++) begin
+      case (kind)
+        TABLE_ZERO:   entry[index] = 0;
+        TABLE_FULL:   entry[index] = 65535;
+        TABLE_RANDOM: entry[index] = int'($urandom_range(0, 65535));
+        TABLE_STEPS:  entry[index] = (index % 2 == 0) ? 65535 : int'($urandom_range(0, 4000));
+        default:      entry[index] = exp_entry(index, scale);
+      endcase
+    end
+    for (int word = 0; word < ENTRIES / 2; word++) begin
+      table_access(1'b1, word, {16'(entry[2*word+1]), 16'(entry[2*word])}, read_data);
+      table_bank_mem[inactive][2*word]   = entry[2*word];
+      table_bank_mem[inactive][2*word+1] = entry[2*word+1];
+    end
+    for (int check = 0; check < 8; check++) begin
+      int word;
+      word = rand_range(0, ENTRIES / 2 - 1);
+      table_access(1'b0, word, '0, read_data);
+      if (read_data !== {16'(entry[2*word+1]), 16'(entry[2*word])}) begin
+        errors++;
+        $error("tb_bottom: table word %0d reads %h", word, read_data);
+      end
+    end
+    @(negedge clk);
+    active_bank = !active_bank;
+    regs_bottom_table_bank = active_bank;
+    @(negedge clk);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Gate building
+  // --------------------------------------------------------------------------
+
+  task automatic new_gate();
+    gate_set = '0;
+    gate_set.bot_blank = BLANK_W'(16);
+    gate_set.bot_factor = FACTOR_W'(1024);
+    gate_set.bot_width_min = WIDTH_W'(1);
+    gate_set.bot_width_max = WIDTH_W'(63);
+    gate_set.bot_conf_min = '0;
+    gate_set.shallow_limit = 8'd32;
+    gate_set.decay_step = 2'($urandom_range(0, 3));
+    gate_set.lane_offset[LANE_GREEN] = OFFSET_W'(rand_range(-300, 300));
+    gate_set.lane_offset[LANE_NIR] = OFFSET_W'(rand_range(-300, 300));
+    // Fields the unit does not read
+    gate_set.surf_factor = $urandom;
+    gate_set.gain_step = 2'($urandom);
+    gate_set.track_target = POS_W'($urandom);
+    gate_noise = rand_range(0, 400);
+    for (int bin = 0; bin < S; bin++) begin
+      gate_y[bin] = rand_range(-60, 60);
+      gate_gain[bin] = 4096;
+    end
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      gate_has[lane] = 1'b0;
+      gate_bin[lane] = 0;
+      gate_decision[lane] = 0;
+      gate_pos[lane] = rand_range(0, POS_HIGH);
+    end
+    gate_reset_at = -1;
+    gate_scramble = $urandom_range(0, 3) == 0;
+  endtask
+
+  // A lane decision with its surface bin window bins before it at most
+  task automatic set_surface(input int lane, input int bin, input int decision);
+    gate_has[lane] = 1'b1;
+    gate_bin[lane] = clamp_int(bin, 0, S - 1);
+    gate_decision[lane] = clamp_int(decision, gate_bin[lane], S - 1);
+    if (gate_decision[lane] - gate_bin[lane] > WINDOW_SPAN) begin
+      gate_bin[lane] = gate_decision[lane] - WINDOW_SPAN;
+    end
+    // Most surface positions lie near the surface bin, so the water path is
+    // mostly inside its range
+    if ($urandom_range(0, 9) != 0) begin
+      gate_pos[lane] = clamp_int(256 * gate_bin[lane] + rand_range(-400, 400), 0, POS_HIGH);
+    end
+  endtask
+
+  // A threshold of exactly level in every bin: gain 1.0, factor 16.0
+  task automatic flat_threshold(input int level);
+    gate_noise = level;
+    gate_set.bot_factor = FACTOR_W'(4096);
+    for (int bin = 0; bin < S; bin++) begin
+      gate_gain[bin] = 4096;
+    end
+  endtask
+
+  task automatic fill(input int first, input int count, input int value);
+    for (int bin = first; bin < first + count && bin < S; bin++) begin
+      if (bin >= 0) gate_y[bin] = value;
+    end
+  endtask
+
+  task automatic add_pulse(input int center, input int height, input real sigma);
+    for (int bin = center - 6 * int'(sigma) - 1; bin <= center + 6 * int'(sigma) + 1; bin++) begin
+      if (bin >= 0 && bin < S) begin
+        real value;
+        value = real'(gate_y[bin]) +
+            real'(height) * $exp(-(real'(bin - center) ** 2) / (2.0 * sigma * sigma));
+        gate_y[bin] = int'(clamp_long(longint'(value), longint'(FILT_LOW), longint'(FILT_HIGH)));
+      end
+    end
+  endtask
+
+  function automatic int exp_entry(int index, int scale);
+    real value;
+    value = 65535.0 * $exp(-real'(index) / real'(scale));
+    return int'(value);
+  endfunction
+
+  // Exponential backscatter as an exponential table of this scale describes
+  // it, whatever table is loaded
+  task automatic add_exp_backscatter(input int start, input int height, input int scale,
+                                     input int step_log2);
+    for (int bin = start; bin < S; bin++) begin
+      int     distance;
+      int     index;
+      int     rest;
+      longint entry0;
+      longint entry1;
+      longint decay;
+      longint value;
+      distance    = bin - start;
+      index       = distance >> step_log2;
+      rest        = distance - (index << step_log2);
+      entry0      = longint'(exp_entry((index > ENTRIES - 1) ? ENTRIES - 1 : index, scale));
+      entry1      = longint'(exp_entry((index + 1 > ENTRIES - 1) ? ENTRIES - 1 : index + 1, scale));
+      decay       = entry0 + (((entry1 - entry0) * rest) >>> step_log2);
+      value       = longint'(gate_y[bin]) + ((longint'(height) * decay) >> 16);
+      gate_y[bin] = int'(clamp_long(value, longint'(FILT_LOW), longint'(FILT_HIGH)));
+    end
+  endtask
+
+  // Volume backscatter from the start on, as the decay table describes it
+  task automatic add_backscatter(input int start, input int height, input int step_log2);
+    for (int bin = start; bin < S; bin++) begin
+      longint value;
+      value = longint'(gate_y[bin]) + ((longint'(height) * decay_at(bin - start, step_log2)) >> 16);
+      gate_y[bin] = int'(clamp_long(value, longint'(FILT_LOW), longint'(FILT_HIGH)));
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Gate driver and result check
+  // --------------------------------------------------------------------------
+
+  function automatic logic [RANDOM_W-1:0] random_bits();
+    logic [RANDOM_W-1:0] value;
+    for (int word = 0; word < RANDOM_W / 32; word++) begin
+      value[32*word+:32] = $urandom;
+    end
+    return value;
+  endfunction
+
+  // Fields the unit must not read carry new random values in every gate
+  task automatic new_junk();
+    logic [RANDOM_W-1:0] value;
+    value = random_bits();
+    junk_beat = value[$bits(filt_beat_t)-1:0];
+    value = random_bits();
+    junk_desc = value[$bits(lane_desc_t)-1:0];
+    value = random_bits();
+    junk_result = value[$bits(surf_result_t)-1:0];
+    value = random_bits();
+    junk_settings = value[$bits(proc_set_t)-1:0];
+  endtask
+
+  task automatic drive_idle();
+    mfilt_bottom_valid = 1'b0;
+    mfilt_bottom_beat  = junk_beat;
+    mfilt_bottom_desc  = junk_desc;
+    surf_bottom_start  = '0;
+    surf_bottom_valid  = 1'b0;
+    surf_bottom_result = junk_result;
+  endtask
+
+  task automatic check_quiet(input string where);
+    if (bottom_regs_valid !== 1'b0) begin
+      errors++;
+      $error("tb_bottom: result %s", where);
+    end
+  endtask
+
+  task automatic idle(input int cycles);
+    for (int count = 0; count < cycles; count++) begin
+      drive_idle();
+      @(negedge clk);
+      check_quiet("between gates");
+    end
+  endtask
+
+  task automatic compare_result(input bottom_result_t expected);
+    results_checked++;
+    if (bottom_regs_result !== expected) begin
+      errors++;
+      $error("tb_bottom: gate %0d result differs, start lane %0d, %0d candidates", gates_run,
+             model_start_lane, model_candidates);
+      $display("  field       got        expected");
+      $display("  found       %0d          %0d", bottom_regs_result.found, expected.found);
+      $display("  edge_hit    %0d          %0d", bottom_regs_result.edge_hit, expected.edge_hit);
+      $display("  shallow     %0d          %0d", bottom_regs_result.shallow, expected.shallow);
+      $display("  pos         %0d          %0d", bottom_regs_result.pos, expected.pos);
+      $display("  amp         %0d          %0d", bottom_regs_result.amp, expected.amp);
+      $display("  width       %0d          %0d", bottom_regs_result.width, expected.width);
+      $display("  conf        %0d          %0d", bottom_regs_result.conf, expected.conf);
+      $display("  water_path  %0d          %0d", bottom_regs_result.water_path,
+               expected.water_path);
+    end
+  endtask
+
+  task automatic run_gate();
+    bottom_result_t expected;
+    int             due;
+    bit             in_reset;
+    bit             was_reset;
+    int             reset_release;
+
+    expected = model_gate();
+    due = BEATS - 1 + BOTTOM_LATENCY;
+    gates_run++;
+    stat_step[gate_set.decay_step]++;
+    if (model_start_lane < 0) stat_no_start++;
+    if (model_start_lane == LANE_NIR) stat_nir++;
+    if (model_start_lane == LANE_GREEN) stat_green++;
+    if (model_candidates > KEPT) stat_overflow++;
+
+    // Settings are in place a few cycles before the first beat
+    new_junk();
+    regs_bottom_settings = gate_set;
+    idle(3);
+
+    in_reset = 1'b0;
+    was_reset = 1'b0;
+    reset_release = 0;
+    for (int step = 0; step < RUN_CYCLES; step++) begin
+      drive_idle();
+      if (step == gate_reset_at) begin
+        rst_n = 1'b0;
+        in_reset = 1'b1;
+        was_reset = 1'b1;
+        reset_release = step + rand_range(1, 4);
+        stat_resets++;
+      end else if (in_reset && step == reset_release) begin
+        rst_n = 1'b1;
+        in_reset = 1'b0;
+      end
+
+      if (step < BEATS && !was_reset) begin
+        mfilt_bottom_valid = 1'b1;
+        mfilt_bottom_beat.first = step == 0;
+        mfilt_bottom_beat.last = step == BEATS - 1;
+        for (int slot = 0; slot < BEAT_SAMPLES; slot++) begin
+          mfilt_bottom_beat.sample[LANE_GREEN][slot] = FILT_W'(gate_y[4*step+slot]);
+          mfilt_bottom_beat.green_gain[slot] = GAIN_W'(gate_gain[4*step+slot]);
+        end
+        if (step == 0) begin
+          mfilt_bottom_desc.noise[LANE_GREEN] = LANE_NOISE_W'(gate_noise);
+        end
+      end
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (gate_has[lane] && !was_reset
+            && step == gate_decision[lane] / BEAT_SAMPLES + SURF_START_LATENCY) begin
+          surf_bottom_start[lane].valid = 1'b1;
+          surf_bottom_start[lane].bin = BIN_W'(gate_bin[lane]);
+          surf_bottom_start[lane].decision_bin = BIN_W'(gate_decision[lane]);
+        end
+      end
+      if (step == BEATS - 1 + SURF_RESULT_LATENCY && !was_reset) begin
+        surf_bottom_valid = 1'b1;
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          surf_bottom_result.lane[lane].pos   = POS_W'(gate_pos[lane]);
+          surf_bottom_result.lane[lane].found = gate_has[lane];
+          surf_bottom_result.lane[lane].bin   = BIN_W'(gate_bin[lane]);
+        end
+      end
+
+      // Settings written during a gate must not reach it
+      if (gate_scramble && step == 1) begin
+        regs_bottom_settings = junk_settings;
+      end
+
+      // The outputs seen now belong to the cycle after the one just driven
+      @(negedge clk);
+      if (step + 1 == due && !was_reset) begin
+        if (bottom_regs_valid !== 1'b1) begin
+          errors++;
+          $error("tb_bottom: gate %0d has no result %0d cycles after its last beat", gates_run,
+                 BOTTOM_LATENCY);
+        end else begin
+          compare_result(expected);
+          if (expected.found) stat_found++;
+          else if (model_start_lane >= 0) stat_no_bottom++;
+          if (expected.shallow) stat_shallow++;
+          if (expected.edge_hit) stat_edge++;
+          if (expected.found && int'(expected.conf) == CONF_HIGH) stat_conf_full++;
+        end
+      end else begin
+        check_quiet($sformatf("at step %0d of gate %0d", step, gates_run));
+      end
+    end
+    if (in_reset) begin
+      rst_n = 1'b1;
+    end
+    regs_bottom_settings = gate_set;
+    idle(rand_range(GATE_SPACING - BOTTOM_LATENCY, GATE_SPACING + 40));
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Directed gates
+  // --------------------------------------------------------------------------
+
+  // Residual equal to the samples with a zero table loaded: flat threshold,
+  // green start
+  task automatic plain_residual(input int start, input int blank, input int level);
+    new_gate();
+    flat_threshold(level);
+    for (int bin = 0; bin < S; bin++) begin
+      gate_y[bin] = rand_range(-level, level / 2);
+    end
+    gate_set.bot_blank = BLANK_W'(blank);
+    set_surface(LANE_GREEN, start, start + 4);
+  endtask
+
+  // DR-8: two and three narrow runs meeting in one beat merge
+  task automatic test_narrow_runs();
+    // Above bins of one beat, bit i for slot i
+    int patterns[6] = '{5, 10, 9, 11, 13, 6};
+    for (int round = 0; round < 6; round++) begin
+      int beat;
+      plain_residual(8, 2, 100);
+      beat = 6;
+      for (int index = 0; index < 6; index++) begin
+        for (int slot = 0; slot < 4; slot++) begin
+          if (patterns[(index+round)%6][slot]) gate_y[4*beat+slot] = 150 + 10 * index + slot;
+        end
+        // A run ending the beat before, so three runs meet in this one
+        if (index % 2 == 1) gate_y[4*beat-1] = 140 + index;
+        beat += 3;
+      end
+      gate_set.bot_width_min = WIDTH_W'(rand_range(1, 3));
+      run_gate();
+    end
+  endtask
+
+  // Runs across 1 to 3 bin gaps merge, 4 and more do not
+  task automatic test_gaps();
+    for (int round = 0; round < 8; round++) begin
+      int bin;
+      plain_residual(rand_range(0, 40), rand_range(0, 6), 200);
+      bin = 80 + rand_range(0, 3);
+      for (int gap = 1; gap <= 6; gap++) begin
+        fill(bin, rand_range(1, 3), 300 + 17 * gap);
+        bin += 3 + gap;
+        fill(bin, rand_range(1, 2), 280 + 13 * gap);
+        bin += 2 + rand_range(4, 9);
+      end
+      gate_set.bot_width_min = WIDTH_W'(rand_range(1, 4));
+      gate_set.bot_width_max = WIDTH_W'(rand_range(3, 63));
+      run_gate();
+    end
+  endtask
+
+  // More than eight candidates, with equal amplitudes among them
+  task automatic test_overflow();
+    for (int round = 0; round < 8; round++) begin
+      int bin;
+      int count;
+      plain_residual(rand_range(0, 30), rand_range(0, 20), 100);
+      bin   = 60;
+      count = rand_range(9, 40);
+      for (int index = 0; index < count && bin < S - 8; index++) begin
+        int height;
+        height = (round % 2 == 0) ? 200 + 50 * rand_range(0, 4) : rand_range(101, 5000);
+        fill(bin, rand_range(1, 5), height);
+        gate_y[bin+rand_range(0, 1)] = height + rand_range(0, 1);
+        bin += rand_range(10, S / (count + 2));
+      end
+      gate_set.bot_width_min = WIDTH_W'(rand_range(1, 3));
+      gate_set.bot_width_max = WIDTH_W'(rand_range(2, 6));
+      gate_set.bot_conf_min  = CONF_W'(rand_range(0, 20));
+      run_gate();
+    end
+  endtask
+
+  // Candidates at the gate end: open at the last bin, two closes in the
+  // last beat, maximum in the last bin and one before it
+  task automatic test_gate_end();
+    for (int round = 0; round < 8; round++) begin
+      plain_residual(rand_range(0, S - 200), rand_range(0, 40), 100);
+      fill(S - 60, 3, 400);
+      case (round % 4)
+        0: begin
+          for (int bin = S - 7; bin < S; bin++) gate_y[bin] = 300 + 10 * (bin - (S - 7));
+        end
+        1: begin
+          fill(S - 8, 3, 700);
+          fill(S - 3, 3, rand_range(150, 900));
+        end
+        2: begin
+          fill(S - 6, 4, 500);
+          gate_y[S-2] = 800;
+          gate_y[S-1] = rand_range(100, 700);
+        end
+        default: begin
+          fill(S - 5, 1, 650);
+          gate_y[S-1] = 900;
+        end
+      endcase
+      gate_set.bot_width_min = WIDTH_W'(1);
+      run_gate();
+    end
+  endtask
+
+  // Runs inside the blanking are ignored, and the region may start mid-beat
+  task automatic test_blanking();
+    int blanks[6] = '{0, 1, 3, 17, 200, 1023};
+    foreach (blanks[index]) begin
+      int start;
+      start = rand_range(0, 60);
+      plain_residual(start, blanks[index], 100);
+      for (int bin = start; bin < S; bin += rand_range(6, 40)) begin
+        fill(bin, rand_range(1, 4), rand_range(101, 3000));
+      end
+      run_gate();
+    end
+  endtask
+
+  // DR-9: the NIR lane decides, the green surface is weak or missing, and
+  // the start moves by the lane offsets
+  task automatic test_nir_start();
+    int offsets[8] = '{0, 127, 128, -129, 4096, -4096, 20000, -20000};
+    foreach (offsets[index]) begin
+      int surface;
+      surface = (index % 3 == 0) ?
+          rand_range(0, 12) : (index % 3 == 1) ? rand_range(S - 20, S - 1) : rand_range(40, S - 60);
+      new_gate();
+      flat_threshold(150);
+      gate_set.bot_blank = BLANK_W'(rand_range(0, 10));
+      gate_set.lane_offset[LANE_GREEN] = OFFSET_W'(rand_range(-200, 200));
+      gate_set.lane_offset[LANE_NIR] =
+          OFFSET_W'(offset_value(gate_set.lane_offset[LANE_GREEN]) + offsets[index]);
+      set_surface(LANE_NIR, surface, surface + rand_range(0, 31));
+      if (index % 2 == 1) begin
+        set_surface(LANE_GREEN, surface + rand_range(0, 40), surface + rand_range(40, 60));
+      end
+      add_pulse(surface, 2000, 2.0);
+      add_pulse(surface + rand_range(30, 80), 900, 2.0);
+      run_gate();
+    end
+  endtask
+
+  // Green start when the NIR lane has none, decides late, or decides right
+  // at the end of the wait
+  task automatic test_green_fallback();
+    for (int round = 0; round < 12; round++) begin
+      int green_decision;
+      new_gate();
+      flat_threshold(150);
+      gate_set.bot_blank = BLANK_W'(rand_range(0, 10));
+      green_decision = rand_range(40, S - 40);
+      set_surface(LANE_GREEN, green_decision - rand_range(0, 31), green_decision);
+      case (round % 4)
+        0: ;
+        1: set_surface(LANE_NIR, green_decision + 16 - rand_range(0, 20), green_decision + 16);
+        2: set_surface(LANE_NIR, green_decision + 17 - rand_range(0, 20), green_decision + 17);
+        default: begin
+          int late;
+          late = green_decision + rand_range(10, 24);
+          set_surface(LANE_NIR, late - rand_range(0, 31), late);
+        end
+      endcase
+      add_pulse(gate_bin[LANE_GREEN] + 60, 1200, 1.5);
+      run_gate();
+    end
+  endtask
+
+  // Starts as early as the rule allows before the decision that makes them
+  task automatic test_early_start();
+    for (int round = 0; round < 16; round++) begin
+      int decision;
+      new_gate();
+      flat_threshold(120);
+      gate_set.bot_blank = BLANK_W'(rand_range(0, 2));
+      decision = (round < 8) ? 48 + (round >> 1) + 8 * (round & 1) : S - 4 + (round >> 1) % 4;
+      if (round % 2 == 0) begin
+        // NIR start 47 bins ahead of its decision
+        gate_set.lane_offset[LANE_GREEN] = '0;
+        gate_set.lane_offset[LANE_NIR]   = OFFSET_W'(-16 * 256);
+        set_surface(LANE_NIR, decision - 31, decision);
+      end else begin
+        // Green start, waiting 16 bins for the NIR lane
+        set_surface(LANE_GREEN, decision - 31, decision);
+      end
+      add_pulse(decision - 31, 3000, 1.0);
+      add_pulse(decision - 20, 700, 1.0);
+      run_gate();
+    end
+  endtask
+
+  // DR-14: turbid water described by the decay table leaves no residual, and
+  // a return merged into the surface is flagged
+  task automatic test_shallow();
+    for (int round = 0; round < 18; round++) begin
+      int start;
+      int height;
+      int scale;
+      int blank;
+      bit matched;
+      bit merged_return;
+      new_gate();
+      scale = rand_range(20, 300);
+      matched = round % 3 != 0;
+      merged_return = round % 3 == 2;
+      load_table(matched ? TABLE_EXP : TABLE_ZERO, scale);
+      gate_set.decay_step = 2'(round % 4);
+      gate_noise = rand_range(50, 200);
+      gate_set.bot_factor = FACTOR_W'(rand_range(600, 1600));
+      blank = rand_range(8, 60);
+      gate_set.bot_blank = BLANK_W'(blank);
+      gate_set.shallow_limit = 8'(rand_range(0, 4));
+      start = rand_range(20, S / 3);
+      height = rand_range(20000, 200000);
+      for (int bin = 0; bin < S; bin++) begin
+        gate_y[bin] = rand_range(-30, 30);
+      end
+      // The same backscatter in every round, removed only by the matched table
+      add_exp_backscatter(start, height, scale, int'(gate_set.decay_step));
+      if (merged_return) add_pulse(start + rand_range(4, blank - 3), height / 4, 2.0);
+      add_pulse(start + blank + rand_range(20, 200), rand_range(2000, 20000), 2.0);
+      set_surface(LANE_GREEN, start, start + rand_range(0, 20));
+      run_gate();
+      if (model_merged > int'(gate_set.shallow_limit)) begin
+        if (!matched) stat_shallow_turbid++;
+        if (merged_return) stat_shallow_merged++;
+      end else if (matched && !merged_return) begin
+        stat_clear_turbid++;
+      end
+    end
+  endtask
+
+  // Merged width at the edges of the blanking and exactly at the limit
+  task automatic test_merged_width();
+    load_table(TABLE_ZERO, 1);
+    for (int round = 0; round < 8; round++) begin
+      int start;
+      int blank;
+      int count;
+      start = rand_range(0, 200);
+      blank = rand_range(2, 20);
+      plain_residual(start, blank, 100);
+      for (int bin = start; bin <= start + blank + 1; bin++) begin
+        gate_y[bin] = rand_range(-100, 100);
+      end
+      gate_y[start] = rand_range(101, 5000);
+      gate_y[start+blank+1] = rand_range(101, 5000);
+      gate_y[start+blank] = (round % 2 == 0) ? 500 : 50;
+      gate_y[start+1] = (round % 4 < 2) ? 400 : 40;
+      count = 0;
+      for (int bin = start + 1; bin <= start + blank; bin++) begin
+        if (gate_y[bin] > 100) count++;
+      end
+      gate_set.shallow_limit = 8'(count - (round % 3 == 0 ? 1 : 0));
+      run_gate();
+    end
+
+    // More above bins in the blanking than the largest limit
+    for (int round = 0; round < 2; round++) begin
+      plain_residual(rand_range(0, 40), rand_range(300, 1023), 100);
+      fill(gate_bin[LANE_GREEN] + 1, int'(gate_set.bot_blank), rand_range(101, 3000));
+      gate_set.shallow_limit = 8'd255;
+      run_gate();
+    end
+  endtask
+
+  // No lane has a surface: every field is 0, whatever the samples hold
+  task automatic test_no_surface();
+    for (int round = 0; round < 4; round++) begin
+      random_gate();
+      gate_has[LANE_GREEN] = 1'b0;
+      gate_has[LANE_NIR]   = 1'b0;
+      run_gate();
+    end
+  endtask
+
+  // Confidence and width limits, zero thresholds and full-scale samples
+  task automatic test_limits();
+    for (int round = 0; round < 16; round++) begin
+      int start;
+      new_gate();
+      start = rand_range(0, 100);
+      set_surface((round % 2 == 1) ? LANE_GREEN : LANE_NIR, start, start + rand_range(0, 31));
+      gate_set.bot_blank = BLANK_W'(rand_range(0, 30));
+      gate_noise = (round % 4 == 0) ? 0 : rand_range(0, 2 ** LANE_NOISE_W - 1);
+      gate_set.bot_factor = (round % 4 == 1) ? '0 : FACTOR_W'($urandom);
+      for (int bin = 0; bin < S; bin++) begin
+        gate_gain[bin] = (round % 4 == 2) ? 0 : rand_range(0, 65535);
+        gate_y[bin] = (round % 3 == 0) ? rand_range(FILT_LOW, FILT_HIGH) : rand_range(-1000, 1000);
+      end
+      for (int index = 0; index < 12; index++) begin
+        add_pulse(rand_range(start, S - 1), rand_range(-FILT_HIGH, FILT_HIGH), 1.5);
+      end
+      gate_y[start] = (round % 5 == 0) ? FILT_HIGH : gate_y[start];
+      gate_set.bot_conf_min = CONF_W'($urandom);
+      gate_set.bot_width_min = WIDTH_W'($urandom);
+      gate_set.bot_width_max = WIDTH_W'($urandom);
+      gate_set.shallow_limit = 8'($urandom);
+      run_gate();
+    end
+  endtask
+
+  // Confidence and width exactly at their limits on the last candidate
+  task automatic test_limit_edges();
+    for (int round = 0; round < 12; round++) begin
+      int bin;
+      int conf_limit;
+      int width_limit;
+      plain_residual(rand_range(0, 20), rand_range(0, 4), 100);
+      conf_limit = rand_range(5, 31);
+      width_limit = rand_range(1, 5);
+      bin = 60;
+      for (int index = 0; index < 5; index++) begin
+        fill(bin, width_limit, 25 * 31 + index);
+        bin += rand_range(12, 40);
+      end
+      // 4 r / thr is exactly the limit, and the width is exactly the limit
+      fill(bin, width_limit, 25 * conf_limit - ((round % 3 == 2) ? 1 : 0));
+      gate_set.bot_conf_min = CONF_W'(conf_limit);
+      if (round % 2 == 0) begin
+        gate_set.bot_width_min = WIDTH_W'(width_limit);
+        gate_set.bot_width_max = WIDTH_W'(63);
+      end else begin
+        gate_set.bot_width_min = WIDTH_W'(1);
+        gate_set.bot_width_max = WIDTH_W'(width_limit);
+      end
+      run_gate();
+    end
+  endtask
+
+  // A start sample below zero gives A = 0, so nothing is subtracted
+  task automatic test_negative_start();
+    load_table(TABLE_FULL, 1);
+    for (int round = 0; round < 6; round++) begin
+      int start;
+      plain_residual(rand_range(0, 100), rand_range(0, 8), 100);
+      start = gate_bin[LANE_GREEN];
+      if (round % 2 == 1) begin
+        gate_has[LANE_GREEN] = 1'b0;
+        set_surface(LANE_NIR, start, start + rand_range(0, 31));
+        gate_set.lane_offset[LANE_NIR] = gate_set.lane_offset[LANE_GREEN];
+      end
+      gate_y[start] = rand_range(FILT_LOW, -1);
+      for (int bin = start + 30; bin < S; bin += rand_range(20, 60)) begin
+        fill(bin, rand_range(1, 3), rand_range(200, 3000));
+      end
+      run_gate();
+    end
+  endtask
+
+  // Reset in the beats, in the search after them and just before the result
+  task automatic test_reset();
+    for (int round = 0; round < 6; round++) begin
+      random_gate();
+      case (round % 3)
+        0: gate_reset_at = rand_range(0, BEATS - 1);
+        1: gate_reset_at = rand_range(BEATS, BEATS + 30);
+        default: gate_reset_at = BEATS - 2 + BOTTOM_LATENCY;
+      endcase
+      run_gate();
+      random_gate();
+      run_gate();
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Random gates
+  // --------------------------------------------------------------------------
+
+  // Surface, backscatter and bottoms, with random decisions of both lanes
+  task automatic random_gate();
+    int surface;
+    int choice;
+    new_gate();
+    gate_noise = rand_range(0, 3000);
+    gate_set.bot_factor = FACTOR_W'(rand_range(0, 3000));
+    gate_set.bot_blank = BLANK_W'(($urandom_range(0, 7) == 0) ? $urandom : rand_range(0, 40));
+    gate_set.bot_width_min = WIDTH_W'(rand_range(0, 4));
+    gate_set.bot_width_max = WIDTH_W'(($urandom_range(0, 3) == 0) ? rand_range(0, 63) : 63);
+    gate_set.bot_conf_min = CONF_W'(rand_range(0, 12));
+    gate_set.shallow_limit = 8'(rand_range(0, 80));
+    for (int bin = 0; bin < S; bin++) begin
+      gate_y[bin] = rand_range(-2000, 2000);
+      gate_gain[bin] = 4096 + (bin * rand_range(0, 8));
+      if (gate_gain[bin] > 65535) gate_gain[bin] = 65535;
+    end
+    surface = rand_range(0, S - 1);
+    add_pulse(surface, rand_range(10000, 4_000_000), 1.0 + real'($urandom_range(0, 30)) / 10.0);
+    add_backscatter(surface, rand_range(0, 200000), int'(gate_set.decay_step));
+    for (int index = rand_range(0, 6); index > 0; index--) begin
+      add_pulse(rand_range(surface, S - 1), rand_range(-20000, 300000), 1.0 + real'($urandom_range(
+                0, 20)) / 10.0);
+    end
+    choice = $urandom_range(0, 5);
+    if (choice != 0) begin
+      int decision;
+      decision = surface + rand_range(0, 31);
+      set_surface(LANE_GREEN, surface + rand_range(-2, 2), decision);
+      if (choice >= 3) begin
+        set_surface(LANE_NIR, surface + rand_range(-4, 4), decision + rand_range(-40, 40));
+      end
+    end else if ($urandom_range(0, 1) == 1) begin
+      set_surface(LANE_NIR, surface, surface + rand_range(0, 31));
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Sequence
+  // --------------------------------------------------------------------------
+
+  initial begin
+    int random_gates;
+    logic [31:0] unused_data;
+
+    errors = 0;
+    if (!$value$plusargs("gates=%d", random_gates)) random_gates = 60;
+
+    rst_n = 1'b0;
+    regs_bottom_settings = '0;
+    regs_bottom_table_bank = 1'b0;
+    regs_bottom_table_req = '0;
+    active_bank = 1'b0;
+    new_junk();
+    drive_idle();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    // Both banks hold a table before the first gate
+    load_table(TABLE_EXP, 80);
+    load_table(TABLE_ZERO, 1);
+    table_access(1'b0, 0, '0, unused_data);
+
+    test_narrow_runs();
+    test_gaps();
+    test_overflow();
+    test_gate_end();
+    test_blanking();
+    test_nir_start();
+    test_green_fallback();
+    test_early_start();
+    test_limits();
+
+    for (int index = 0; index < random_gates; index++) begin
+      if (index % 15 == 0) begin
+        load_table(table_e'($urandom_range(0, 4)), rand_range(5, 400));
+      end
+      random_gate();
+      run_gate();
+    end
+
+    test_limit_edges();
+    test_negative_start();
+    load_table(TABLE_EXP, 120);
+    test_shallow();
+    test_merged_width();
+    test_no_surface();
+    test_reset();
+
+    // No gate may end without the cases the test is for
+    $display("tb_bottom: %0d gates, %0d results checked, %0d errors", gates_run, results_checked,
+             errors);
+    $display("tb_bottom: found %0d, no bottom %0d, no surface %0d, NIR start %0d, green start %0d",
+             stat_found, stat_no_bottom, stat_no_start, stat_nir, stat_green);
+    $display("tb_bottom: shallow %0d, over eight candidates %0d, edge %0d, conf 31 %0d, resets %0d",
+             stat_shallow, stat_overflow, stat_edge, stat_conf_full, stat_resets);
+    $display("tb_bottom: decay steps %0d %0d %0d %0d, fraction + %0d - %0d, water clamp %0d",
+             stat_step[0], stat_step[1], stat_step[2], stat_step[3], stat_frac_pos, stat_frac_neg,
+             stat_water_clamp);
+    $display("tb_bottom: turbid water shallow without its table %0d, clear with it %0d",
+             stat_shallow_turbid, stat_clear_turbid);
+    $display("tb_bottom: return merged into the surface flagged %0d", stat_shallow_merged);
+    if (stat_found == 0 || stat_no_bottom == 0 || stat_no_start == 0 || stat_nir == 0
+        || stat_green == 0 || stat_shallow == 0 || stat_overflow == 0 || stat_edge == 0
+        || stat_resets == 0 || stat_step[0] == 0 || stat_step[1] == 0 || stat_step[2] == 0
+        || stat_step[3] == 0 || stat_frac_pos == 0 || stat_frac_neg == 0
+        || stat_shallow_turbid == 0 || stat_clear_turbid == 0 || stat_shallow_merged == 0) begin
+      errors++;
+      $error("tb_bottom: a case of the test did not occur");
+    end
+    if (BOTTOM_LATENCY > LATENCY_LIMIT) begin
+      errors++;
+      $error("tb_bottom: latency %0d over %0d", BOTTOM_LATENCY, LATENCY_LIMIT);
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,178 @@
+// ============================================================================
+// slr_bottom_pkg.sv : bottom detector timing, widths and candidates
+// ============================================================================
+
+package slr_bottom_pkg;
+
+  import slr_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Start timing
+  // --------------------------------------------------------------------------
+
+  // verilog_format: off
+  // Cycles from the filtered beat holding a lane's decision bin to the lane's
+  // start pulse
+  localparam int unsigned SURF_START_LATENCY  = 8;
+  // Cycles from a start pulse to the registered start bin
+  localparam int unsigned START_EVENT_LATENCY = 1;
+  localparam int unsigned NIR_WAIT_BINS       = 16;
+  localparam int unsigned START_SHIFT_MAX     = 16;
+  localparam int unsigned TABLE_LATENCY       = 5;
+  // verilog_format: on
+
+  // The start bin lies at most this many bins before the bin whose pulse
+  // decides it: a window of 32 bins, then the NIR wait or the offset shift.
+  localparam int unsigned START_REACH_BINS = SURF_WINDOW_MAX - 1 +
+      ((NIR_WAIT_BINS > START_SHIFT_MAX) ? NIR_WAIT_BINS : START_SHIFT_MAX);
+  localparam int unsigned START_REACH_BEATS = (START_REACH_BINS + BEAT_SAMPLES - 1) / BEAT_SAMPLES;
+
+  // --------------------------------------------------------------------------
+  // Threshold
+  // --------------------------------------------------------------------------
+
+  // verilog_format: off
+  localparam int unsigned THRESHOLD_SHIFT  = 12;
+  localparam int unsigned NOISE_GAIN_W     = LANE_NOISE_W + GAIN_W - THRESHOLD_SHIFT;
+  localparam int unsigned THRESHOLD_W      = NOISE_GAIN_W + FACTOR_W - THRESHOLD_SHIFT;
+  localparam int unsigned THRESHOLD_STAGES = 4;
+  // verilog_format: on
+
+  // --------------------------------------------------------------------------
+  // Delay line
+  // --------------------------------------------------------------------------
+
+  // A beat has age a in the a-th cycle after the one it was on the input in,
+  // and the line holds ages 1 to LINE_BEATS.
+
+  // verilog_format: off
+  localparam int unsigned EVENT_AGE     = SURF_START_LATENCY;
+  localparam int unsigned STREAM_AGE    = SURF_START_LATENCY + START_EVENT_LATENCY
+                                          + START_REACH_BEATS;
+  localparam int unsigned LINE_BEATS    = STREAM_AGE + TABLE_LATENCY;
+  localparam int unsigned PRODUCT_STAGES = 3;
+  localparam int unsigned RESIDUAL_AGE  = LINE_BEATS + PRODUCT_STAGES;
+  localparam int unsigned THRESHOLD_AGE = RESIDUAL_AGE - THRESHOLD_STAGES;
+  localparam int unsigned GATE_CYCLE_W  = $clog2(GATE_BEATS + LINE_BEATS + 1);
+  // verilog_format: on
+
+  // --------------------------------------------------------------------------
+  // Result latency
+  // --------------------------------------------------------------------------
+
+  // verilog_format: off
+  localparam int unsigned RESIDUAL_STAGES = PRODUCT_STAGES + 1;
+  localparam int unsigned TRACK_STAGES    = 1;
+  // The candidate still open at the gate end closes one cycle after the last
+  // beat, into the close register
+  localparam int unsigned CLOSE_STAGES    = 2;
+  localparam int unsigned TERM_STAGES     = 2;
+  localparam int unsigned LIST_STAGES     = 1;
+  localparam int unsigned SELECT_STAGES   = 2;
+  localparam int unsigned FIT_DIV_LATENCY = FRAC_W + 1;
+  localparam int unsigned RESULT_STAGES   = 2;
+  localparam int unsigned BOTTOM_LATENCY  = LINE_BEATS + RESIDUAL_STAGES + TRACK_STAGES
+                                            + CLOSE_STAGES + TERM_STAGES + LIST_STAGES
+                                            + SELECT_STAGES + FIT_DIV_LATENCY + RESULT_STAGES;
+  localparam int unsigned BOTTOM_LATENCY_MAX = 60;
+  // verilog_format: on
+
+  // --------------------------------------------------------------------------
+  // Widths
+  // --------------------------------------------------------------------------
+
+  // verilog_format: off
+  localparam int unsigned SLOT_W          = $clog2(BEAT_SAMPLES);
+  localparam int unsigned LANE_IDX_W      = $clog2(NUM_LANES);
+  localparam int unsigned AMP_W           = FILT_W - 1;
+  localparam int unsigned DECAY_SHIFT     = 16;
+  localparam int unsigned AMP_SPLIT_W     = 12;
+  localparam int unsigned RESID_W         = FILT_W + 1;
+  localparam int unsigned REGION_W        = $clog2(GATE_SAMPLES + 2 ** BLANK_W);
+  localparam int unsigned SHIFT_BINS_W    = $clog2(START_SHIFT_MAX) + 2;
+  localparam int unsigned MERGED_W        = BLANK_W;
+  localparam int unsigned SHALLOW_W       = 8;
+  localparam int unsigned COUNT_BEAT_W    = SLOT_W + 1;
+  localparam int unsigned LIST_ENTRIES    = 8;
+  localparam int unsigned NUM_W           = RESID_W + 1;
+  localparam int unsigned NUM_MAG_W       = RESID_W;
+  localparam int unsigned DEN_HALF_W      = RESID_W + 2;
+  localparam int unsigned CONF_SCALE      = 2;
+  localparam int unsigned CONF_DIVIDEND_W = FILT_W + CONF_SCALE;
+  localparam int unsigned CONF_PRODUCT_W  = THRESHOLD_W + CONF_W;
+  localparam int unsigned CONF_SPLIT_W    = THRESHOLD_W / 2;
+  localparam int unsigned CONF_PART_W     = THRESHOLD_W - CONF_SPLIT_W + CONF_W;
+  localparam int unsigned FIT_DIVIDEND_W  = NUM_MAG_W + FRAC_W;
+  localparam int unsigned FIT_DIVISOR_W   = DEN_HALF_W;
+  localparam int unsigned FRAC_LIMIT      = 128;
+  // verilog_format: on
+
+  // --------------------------------------------------------------------------
+  // Beats and candidates
+  // --------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic                                        first;
+    logic                                        last;
+    logic [BEAT_SAMPLES-1:0][FILT_W-1:0] sample;
+    logic [BEAT_SAMPLES-1:0][GAIN_W-1:0]         gain;
+  } line_beat_t;
+
+  // Residual beat after the threshold compare
+  typedef struct packed {
+    logic                                      first;
+    logic                                      last;
+    logic [GATE_BEAT_W-1:0]                    beat;
+    logic [BEAT_SAMPLES-1:0]                   blank;
+    logic [BEAT_SAMPLES-1:0]                   region;
+    logic [BEAT_SAMPLES-1:0]                   above;
+    logic [BEAT_SAMPLES-1:0][BEAT_SAMPLES-1:0] greater;
+    logic [BEAT_SAMPLES-1:0][RESID_W-1:0]      resid;
+    logic [BEAT_SAMPLES-1:0][THRESHOLD_W-1:0]  threshold;
+  } resid_beat_t;
+
+  // Peak of the candidate bins of one beat, or of a whole candidate
+  typedef struct packed {
+    logic signed [RESID_W-1:0] resid;
+    logic [GATE_BIN_W-1:0]     bin;
+    logic [THRESHOLD_W-1:0]    threshold;
+    logic signed [RESID_W-1:0] left;
+    logic signed [RESID_W-1:0] right;
+    logic                      right_pending;
+  } peak_t;
+
+  // One beat of the candidate track
+  typedef struct packed {
+    logic                      last;
+    logic                      close_open;
+    logic                      segment;
+    logic                      segment_new;
+    logic [COUNT_BEAT_W-1:0]   segment_count;
+    peak_t                     peak;
+    logic signed [RESID_W-1:0] resid_first;
+  } track_beat_t;
+
+  typedef struct packed {
+    logic [FILT_W-1:0]         amp;
+    logic [GATE_BIN_W-1:0]     bin;
+    logic [WIDTH_W-1:0]        width;
+    logic [THRESHOLD_W-1:0]    threshold;
+    logic signed [RESID_W-1:0] left;
+    logic signed [RESID_W-1:0] right;
+    logic [CONF_PART_W-1:0]    conf_low;
+    logic [CONF_PART_W-1:0]    conf_high;
+  } candidate_t;
+
+  typedef struct packed {
+    logic [FILT_W-1:0]      amp;
+    logic [GATE_BIN_W-1:0]  bin;
+    logic [WIDTH_W-1:0]     width;
+    logic [THRESHOLD_W-1:0] threshold;
+    logic                   pass;
+    logic                   fit;
+    logic                   num_negative;
+    logic [NUM_MAG_W-1:0]   num_mag;
+    logic [DEN_HALF_W-2:0]  den_half;
+  } entry_t;
+
+endpackage
