@@ -31,11 +31,15 @@ module slr_gain
   localparam int unsigned TREE_LEVELS = 3;
   localparam int unsigned TREE_LEAVES = 2 ** TREE_LEVELS;
   localparam int unsigned PRODUCT_W = SUM_W + WEIGHT_W;
+  localparam int unsigned SUM_SPLIT_W = SUM_W / 2;
+  localparam int unsigned PART_W = SUM_SPLIT_W + WEIGHT_W + 1;
   localparam int unsigned COMBINED_W = PRODUCT_W + TREE_LEVELS;
   localparam int unsigned SHIFTED_W = COMBINED_W + 1;
   localparam int unsigned GAIN_FRAC_W = 12;
   localparam int unsigned GAINED_W = LANE_W + GAIN_W;
   localparam int unsigned ROUNDED_W = GAINED_W - GAIN_FRAC_W;
+  localparam int unsigned GAIN_SPLIT_W = GAIN_W / 2;
+  localparam int unsigned GAIN_PART_W = LANE_W + GAIN_SPLIT_W + 1;
 
   // Stage of the gain multiply, and the cycles from stream_start to the
   // first value of the table reader
@@ -62,11 +66,9 @@ module slr_gain
   } stage_tag_t;
 
   typedef struct packed {
-    logic [CHANNELS-1:0]               enable;
-    logic [CHANNELS-1:0][WEIGHT_W-1:0] weight;
-    logic [SHIFT_W-1:0]                combine_shift;
-    logic [GAIN_W-1:0]                 nir_gain;
-    logic [1:0]                        gain_step;
+    logic [CHANNELS-1:0] enable;
+    logic [SHIFT_W-1:0]  combine_shift;
+    logic [1:0]          gain_step;
   } gain_set_t;
 
   // --------------------------------------------------------------------------
@@ -76,29 +78,45 @@ module slr_gain
   // The unit keeps its own copy, taken in every cycle without a beat in the
   // pipeline. A gate is then processed with the set that was active in the
   // cycle before its first beat, and the multipliers start from local flops.
-  logic      [STAGES:1] stage_valid_q;
-  logic                 unit_busy;
-  gain_set_t            settings_next;
-  gain_set_t            settings_q;
+  logic      [        STAGES:1]                             stage_valid_q;
+  logic                                                     unit_busy;
+  gain_set_t                                                settings_next;
+  gain_set_t                                                settings_q;
+  logic      [    CHANNELS-1:0][WEIGHT_W-1:0]               weight_next;
+
+  // The weights have one copy for each bin of the weight multiply and one
+  // for the noise path, and the NIR gain one for each bin of the gain
+  // multiply, so a bit of either drives one multiplier. dont_touch stops
+  // synthesis from joining the equal copies back into one register.
+  (* dont_touch = "true" *)
+  logic      [BEAT_SAMPLES-1:0][CHANNELS-1:0][WEIGHT_W-1:0] bin_weight_q;
+  (* dont_touch = "true" *)
+  logic      [    CHANNELS-1:0][WEIGHT_W-1:0]               noise_weight_q;
+  (* dont_touch = "true" *)
+  logic      [BEAT_SAMPLES-1:0][  GAIN_W-1:0]               bin_nir_gain_q;
 
   assign unit_busy = accum_gain_valid || |stage_valid_q;
 
   always_comb begin
     settings_next.enable        = regs_gain_settings.ch_enable;
     settings_next.combine_shift = regs_gain_settings.combine_shift;
-    settings_next.nir_gain      = regs_gain_settings.nir_gain;
     settings_next.gain_step     = regs_gain_settings.gain_step;
     for (int ch = 0; ch < CHANNELS; ch++) begin
-      settings_next.weight[ch] = regs_gain_settings.ch_enable[ch]
-          ? regs_gain_settings.weight[ch] : '0;
+      weight_next[ch] = regs_gain_settings.ch_enable[ch] ? regs_gain_settings.weight[ch] : '0;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      settings_q <= '0;
+      settings_q     <= '0;
+      bin_weight_q   <= '0;
+      noise_weight_q <= '0;
+      bin_nir_gain_q <= '0;
     end else if (!unit_busy) begin
-      settings_q <= settings_next;
+      settings_q     <= settings_next;
+      bin_weight_q   <= {BEAT_SAMPLES{weight_next}};
+      noise_weight_q <= weight_next;
+      bin_nir_gain_q <= {BEAT_SAMPLES{regs_gain_settings.nir_gain}};
     end
   end
 
@@ -149,45 +167,63 @@ module slr_gain
   end
 
   // --------------------------------------------------------------------------
-  // Stage 1: channel weights
+  // Stage 1: channel weights in two partial products
   // --------------------------------------------------------------------------
 
+  // Each input sum is split into its high and low halves, so each partial
+  // product is 10 x 9. Stage 2 puts the halves back together.
   logic [CHANNELS-1:0][BEAT_SAMPLES-1:0][SUM_W-1:0] input_sum;
-  logic signed [PRODUCT_W-1:0] green_product_s1[BEAT_SAMPLES][TREE_LEAVES];
-  logic signed [PRODUCT_W-1:0] nir_product_s1[BEAT_SAMPLES];
+  logic signed [SUM_W-SUM_SPLIT_W-1:0] sum_high[CHANNELS][BEAT_SAMPLES];
+  logic signed [SUM_SPLIT_W:0] sum_low[CHANNELS][BEAT_SAMPLES];
+  logic signed [PART_W-1:0] green_high_product_s1[BEAT_SAMPLES][TREE_LEAVES];
+  logic signed [PART_W-1:0] green_low_product_s1[BEAT_SAMPLES][TREE_LEAVES];
+  logic signed [PART_W-1:0] nir_high_product_s1[BEAT_SAMPLES];
+  logic signed [PART_W-1:0] nir_low_product_s1[BEAT_SAMPLES];
 
   assign input_sum = accum_gain_beat.sum;
+
+  always_comb begin
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      for (int bin = 0; bin < BEAT_SAMPLES; bin++) begin
+        sum_high[ch][bin] = $signed(input_sum[ch][bin][SUM_W-1:SUM_SPLIT_W]);
+        sum_low[ch][bin]  = $signed({1'b0, input_sum[ch][bin][SUM_SPLIT_W-1:0]});
+      end
+    end
+  end
 
   for (genvar leaf = 0; leaf < TREE_LEAVES; leaf++) begin : g_green_product
     if (leaf < GREEN_CHANNELS) begin : g_channel
       localparam int unsigned CHANNEL = (leaf < NIR_CHANNEL) ? leaf : leaf + 1;
 
-      logic signed [WEIGHT_W:0] weight;
-
-      assign weight = $signed({1'b0, settings_q.weight[CHANNEL]});
-
       for (genvar bin = 0; bin < BEAT_SAMPLES; bin++) begin : g_bin
+        logic signed [WEIGHT_W:0] weight;
+
+        assign weight = $signed({1'b0, bin_weight_q[bin][CHANNEL]});
+
         always_ff @(posedge clk) begin
           if (accum_gain_valid) begin
-            green_product_s1[bin][leaf] <= $signed(input_sum[CHANNEL][bin]) * weight;
+            green_high_product_s1[bin][leaf] <= sum_high[CHANNEL][bin] * weight;
+            green_low_product_s1[bin][leaf]  <= sum_low[CHANNEL][bin] * weight;
           end
         end
       end
     end else begin : g_empty
       for (genvar bin = 0; bin < BEAT_SAMPLES; bin++) begin : g_bin
-        assign green_product_s1[bin][leaf] = '0;
+        assign green_high_product_s1[bin][leaf] = '0;
+        assign green_low_product_s1[bin][leaf]  = '0;
       end
     end
   end
 
-  logic signed [WEIGHT_W:0] nir_weight;
+  for (genvar bin = 0; bin < BEAT_SAMPLES; bin++) begin : g_nir_product
+    logic signed [WEIGHT_W:0] weight;
 
-  assign nir_weight = $signed({1'b0, settings_q.weight[NIR_CHANNEL]});
+    assign weight = $signed({1'b0, bin_weight_q[bin][NIR_CHANNEL]});
 
-  always_ff @(posedge clk) begin
-    if (accum_gain_valid) begin
-      for (int bin = 0; bin < BEAT_SAMPLES; bin++) begin
-        nir_product_s1[bin] <= $signed(input_sum[NIR_CHANNEL][bin]) * nir_weight;
+    always_ff @(posedge clk) begin
+      if (accum_gain_valid) begin
+        nir_high_product_s1[bin] <= sum_high[NIR_CHANNEL][bin] * weight;
+        nir_low_product_s1[bin]  <= sum_low[NIR_CHANNEL][bin] * weight;
       end
     end
   end
@@ -196,20 +232,32 @@ module slr_gain
   // Stages 2 to 4: green adder tree
   // --------------------------------------------------------------------------
 
+  logic signed [PRODUCT_W-1:0] green_product[BEAT_SAMPLES][TREE_LEAVES];
+  logic signed [PRODUCT_W-1:0] nir_product[BEAT_SAMPLES];
   logic signed [PRODUCT_W:0] green_sum_s2[BEAT_SAMPLES][4];
   logic signed [PRODUCT_W+1:0] green_sum_s3[BEAT_SAMPLES][2];
   logic signed [PRODUCT_W-1:0] nir_product_s2[BEAT_SAMPLES];
   logic signed [PRODUCT_W-1:0] nir_product_s3[BEAT_SAMPLES];
   logic signed [COMBINED_W-1:0] lane_sum_s4[NUM_LANES][BEAT_SAMPLES];
 
+  always_comb begin
+    for (int bin = 0; bin < BEAT_SAMPLES; bin++) begin
+      for (int leaf = 0; leaf < TREE_LEAVES; leaf++) begin
+        green_product[bin][leaf] = (PRODUCT_W'(green_high_product_s1[bin][leaf]) <<< SUM_SPLIT_W)
+            + PRODUCT_W'(green_low_product_s1[bin][leaf]);
+      end
+      nir_product[bin] = (PRODUCT_W'(nir_high_product_s1[bin]) <<< SUM_SPLIT_W)
+          + PRODUCT_W'(nir_low_product_s1[bin]);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (stage_valid_q[1]) begin
       for (int bin = 0; bin < BEAT_SAMPLES; bin++) begin
         for (int node = 0; node < 4; node++) begin
-          green_sum_s2[bin][node] <= green_product_s1[bin][2*node]
-              + green_product_s1[bin][2*node+1];
+          green_sum_s2[bin][node] <= green_product[bin][2*node] + green_product[bin][2*node+1];
         end
-        nir_product_s2[bin] <= nir_product_s1[bin];
+        nir_product_s2[bin] <= nir_product[bin];
       end
     end
   end
@@ -312,19 +360,28 @@ module slr_gain
   );
 
   // --------------------------------------------------------------------------
-  // Stage 7: gain multiply
+  // Stage 7: gain multiply in two partial products
   // --------------------------------------------------------------------------
 
-  logic signed [GAINED_W-1:0] lane_gained_s7[   NUM_LANES] [BEAT_SAMPLES];
-  logic        [  GAIN_W-1:0] green_gain_s7 [BEAT_SAMPLES];
-  logic signed [    GAIN_W:0] green_gain    [BEAT_SAMPLES];
-  logic signed [    GAIN_W:0] nir_gain;
+  // The gain is split into its high and low halves, so each partial product
+  // is 18 x 9. The rounding bias of stage 8 rides in the low product.
+  localparam logic signed [GAIN_PART_W-1:0] GAIN_BIAS = GAIN_PART_W'(2 ** (GAIN_FRAC_W - 1));
 
-  assign nir_gain = $signed({1'b0, settings_q.nir_gain});
+  logic        [     GAIN_W-1:0] lane_gain        [   NUM_LANES] [BEAT_SAMPLES];
+  logic signed [ GAIN_SPLIT_W:0] lane_gain_high   [   NUM_LANES] [BEAT_SAMPLES];
+  logic signed [ GAIN_SPLIT_W:0] lane_gain_low    [   NUM_LANES] [BEAT_SAMPLES];
+  logic signed [GAIN_PART_W-1:0] lane_gain_high_s7[   NUM_LANES] [BEAT_SAMPLES];
+  logic signed [GAIN_PART_W-1:0] lane_gain_low_s7 [   NUM_LANES] [BEAT_SAMPLES];
+  logic        [     GAIN_W-1:0] green_gain_s7    [BEAT_SAMPLES];
 
   always_comb begin
     for (int bin = 0; bin < BEAT_SAMPLES; bin++) begin
-      green_gain[bin] = $signed({1'b0, table_stream_value[bin]});
+      lane_gain[LANE_GREEN][bin] = table_stream_value[bin];
+      lane_gain[LANE_NIR][bin]   = bin_nir_gain_q[bin];
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        lane_gain_high[lane][bin] = $signed({1'b0, lane_gain[lane][bin][GAIN_W-1:GAIN_SPLIT_W]});
+        lane_gain_low[lane][bin]  = $signed({1'b0, lane_gain[lane][bin][GAIN_SPLIT_W-1:0]});
+      end
     end
   end
 
@@ -338,15 +395,18 @@ module slr_gain
 
   always_ff @(posedge clk) begin
     if (stage_valid_q[GAIN_STAGE-1]) begin
-      for (int bin = 0; bin < BEAT_SAMPLES; bin++) begin
-        lane_gained_s7[LANE_GREEN][bin] <= lane_combined_s6[LANE_GREEN][bin] * green_gain[bin];
-        lane_gained_s7[LANE_NIR][bin]   <= lane_combined_s6[LANE_NIR][bin] * nir_gain;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        for (int bin = 0; bin < BEAT_SAMPLES; bin++) begin
+          lane_gain_high_s7[lane][bin] <= lane_combined_s6[lane][bin] * lane_gain_high[lane][bin];
+          lane_gain_low_s7[lane][bin]  <= lane_combined_s6[lane][bin] * lane_gain_low[lane][bin]
+              + GAIN_BIAS;
+        end
       end
     end
   end
 
   // --------------------------------------------------------------------------
-  // Stage 8: gain rounding and saturation
+  // Stage 8: gain sum, rounding and saturation
   // --------------------------------------------------------------------------
 
   logic signed [LANE_W-1:0] lane_sample_s8[   NUM_LANES] [BEAT_SAMPLES];
@@ -357,7 +417,8 @@ module slr_gain
       logic signed [ GAINED_W-1:0] biased;
       logic signed [ROUNDED_W-1:0] rounded;
 
-      assign biased  = lane_gained_s7[lane][bin] + GAINED_W'(2 ** (GAIN_FRAC_W - 1));
+      assign biased  = (GAINED_W'(lane_gain_high_s7[lane][bin]) <<< GAIN_SPLIT_W)
+          + GAINED_W'(lane_gain_low_s7[lane][bin]);
       assign rounded = ROUNDED_W'(biased >>> GAIN_FRAC_W);
 
       always_ff @(posedge clk) begin
@@ -389,7 +450,7 @@ module slr_gain
   slr_gain_noise u_noise (
       .clk          (clk),
       .rst_n        (rst_n),
-      .weight       (settings_q.weight),
+      .weight       (noise_weight_q),
       .combine_shift(settings_q.combine_shift),
       .desc_valid   (accum_gain_valid && accum_gain_beat.first),
       .desc         (accum_gain_desc),

@@ -25,9 +25,13 @@ module slr_gain_noise
   localparam int unsigned ROOT_W = 16;
   localparam int unsigned ROOT_FRAC_W = 15;
   localparam int unsigned PRODUCT_W = NOISE_SUM_W + WEIGHT_W;
+  localparam int unsigned NOISE_SPLIT_W = NOISE_SUM_W / 2;
+  localparam int unsigned WEIGHTED_W = NOISE_SUM_W - NOISE_SPLIT_W + WEIGHT_W;
   localparam int unsigned TOTAL_W = PRODUCT_W + TREE_LEVELS;
   localparam int unsigned CHUNKS = 3;
   localparam int unsigned CHUNK_W = TOTAL_W / CHUNKS;
+  localparam int unsigned ROOT_SPLIT_W = ROOT_W / 2;
+  localparam int unsigned ROOT_PART_W = CHUNK_W + ROOT_SPLIT_W;
   localparam int unsigned PART_W = CHUNK_W + ROOT_W;
   localparam int unsigned SUM_HIGH_W = TOTAL_W + ROOT_W - CHUNK_W;
   localparam int unsigned SCALED_W = TOTAL_W + ROOT_W - ROOT_FRAC_W;
@@ -135,12 +139,25 @@ module slr_gain_noise
   end
 
   // --------------------------------------------------------------------------
-  // Stage 1: weighted noise sums, root lookup
+  // Stage 1: weighted noise sums in two partial products, root lookup
   // --------------------------------------------------------------------------
 
-  logic [PRODUCT_W-1:0] green_product_s1[TREE_LEAVES];
-  logic [PRODUCT_W-1:0] nir_product_s1;
-  logic [   ROOT_W-1:0] root_s1;
+  // Each noise sum is split into its high and low halves, so each partial
+  // product is 11 x 8. Stage 2 puts the halves back together.
+  logic [NOISE_SUM_W-NOISE_SPLIT_W-1:0] noise_high           [   CHANNELS];
+  logic [            NOISE_SPLIT_W-1:0] noise_low            [   CHANNELS];
+  logic [               WEIGHTED_W-1:0] green_high_product_s1[TREE_LEAVES];
+  logic [               WEIGHTED_W-1:0] green_low_product_s1 [TREE_LEAVES];
+  logic [               WEIGHTED_W-1:0] nir_high_product_s1;
+  logic [               WEIGHTED_W-1:0] nir_low_product_s1;
+  logic [                   ROOT_W-1:0] root_s1;
+
+  always_comb begin
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      noise_high[ch] = desc.noise_sum[ch][NOISE_SUM_W-1:NOISE_SPLIT_W];
+      noise_low[ch]  = desc.noise_sum[ch][NOISE_SPLIT_W-1:0];
+    end
+  end
 
   for (genvar leaf = 0; leaf < TREE_LEAVES; leaf++) begin : g_green_product
     if (leaf < GREEN_CHANNELS) begin : g_channel
@@ -148,18 +165,21 @@ module slr_gain_noise
 
       always_ff @(posedge clk) begin
         if (desc_valid) begin
-          green_product_s1[leaf] <= weight[CHANNEL] * desc.noise_sum[CHANNEL];
+          green_high_product_s1[leaf] <= weight[CHANNEL] * noise_high[CHANNEL];
+          green_low_product_s1[leaf]  <= weight[CHANNEL] * noise_low[CHANNEL];
         end
       end
     end else begin : g_empty
-      assign green_product_s1[leaf] = '0;
+      assign green_high_product_s1[leaf] = '0;
+      assign green_low_product_s1[leaf]  = '0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (desc_valid) begin
-      nir_product_s1 <= weight[NIR_CHANNEL] * desc.noise_sum[NIR_CHANNEL];
-      root_s1        <= shot_root(desc.count);
+      nir_high_product_s1 <= weight[NIR_CHANNEL] * noise_high[NIR_CHANNEL];
+      nir_low_product_s1  <= weight[NIR_CHANNEL] * noise_low[NIR_CHANNEL];
+      root_s1             <= shot_root(desc.count);
     end
   end
 
@@ -167,22 +187,38 @@ module slr_gain_noise
   // Stages 2 to 4: green adder tree
   // --------------------------------------------------------------------------
 
-  logic [          3:0][  PRODUCT_W:0] green_sum_s2;
-  logic [          1:0][PRODUCT_W+1:0] green_sum_s3;
-  logic [PRODUCT_W-1:0]                nir_product_s2;
-  logic [PRODUCT_W-1:0]                nir_product_s3;
-  logic [   ROOT_W-1:0]                root_s2;
-  logic [   ROOT_W-1:0]                root_s3;
-  logic [   ROOT_W-1:0]                root_s4;
-  logic [NUM_LANES-1:0][  TOTAL_W-1:0] total_s4;
+  logic [PRODUCT_W-1:0]                            green_product  [TREE_LEAVES];
+  logic [PRODUCT_W-1:0]                            nir_product;
+  logic [          3:0][  PRODUCT_W:0]             green_sum_s2;
+  logic [          1:0][PRODUCT_W+1:0]             green_sum_s3;
+  logic [PRODUCT_W-1:0]                            nir_product_s2;
+  logic [PRODUCT_W-1:0]                            nir_product_s3;
+  logic [   ROOT_W-1:0]                            root_s2;
+  logic [   ROOT_W-1:0]                            root_s3;
+  logic [NUM_LANES-1:0][  TOTAL_W-1:0]             total_s4;
+
+  // Each chunk product of each lane takes its own copy of the root, so a
+  // root bit drives one multiplier. dont_touch stops synthesis from joining
+  // the equal copies back into one high fan-out register.
+  (* dont_touch = "true" *)
+  logic [NUM_LANES-1:0][   CHUNKS-1:0][ROOT_W-1:0] root_s4;
+
+  always_comb begin
+    for (int leaf = 0; leaf < TREE_LEAVES; leaf++) begin
+      green_product[leaf] = (PRODUCT_W'(green_high_product_s1[leaf]) << NOISE_SPLIT_W)
+          + PRODUCT_W'(green_low_product_s1[leaf]);
+    end
+    nir_product = (PRODUCT_W'(nir_high_product_s1) << NOISE_SPLIT_W)
+        + PRODUCT_W'(nir_low_product_s1);
+  end
 
   always_ff @(posedge clk) begin
     if (stage_valid_q[1]) begin
       for (int node = 0; node < 4; node++) begin
-        green_sum_s2[node] <= (PRODUCT_W + 1)'(green_product_s1[2*node])
-            + (PRODUCT_W + 1)'(green_product_s1[2*node+1]);
+        green_sum_s2[node] <= (PRODUCT_W + 1)'(green_product[2*node])
+            + (PRODUCT_W + 1)'(green_product[2*node+1]);
       end
-      nir_product_s2 <= nir_product_s1;
+      nir_product_s2 <= nir_product;
       root_s2        <= root_s1;
     end
   end
@@ -202,25 +238,42 @@ module slr_gain_noise
     if (stage_valid_q[3]) begin
       total_s4[LANE_GREEN] <= TOTAL_W'(green_sum_s3[0]) + TOTAL_W'(green_sum_s3[1]);
       total_s4[LANE_NIR]   <= TOTAL_W'(nir_product_s3);
-      root_s4              <= root_s3;
+      root_s4              <= {(NUM_LANES * CHUNKS) {root_s3}};
     end
   end
 
   // --------------------------------------------------------------------------
-  // Stages 5 and 6: scale by the root in three partial products
+  // Stages 5 to 7: scale by the root in partial products
   // --------------------------------------------------------------------------
 
-  // The total is split into three 11-bit chunks, so each partial product is
-  // smaller than 16 x 16. The chunk products are added above the lowest
-  // chunk's bits, which lie below the 15 fraction bits of the root.
-  logic [  PART_W-1:0] part_s5  [NUM_LANES] [CHUNKS];
-  logic [SCALED_W-1:0] scaled_s6[NUM_LANES];
+  // The total is split into three 11-bit chunks and the root into two bytes,
+  // so each partial product of stage 5 is 11 x 8. Stage 6 forms the chunk
+  // products, and stage 7 adds them above the lowest chunk's bits, which lie
+  // below the 15 fraction bits of the root.
+  logic [ROOT_PART_W-1:0] root_high_part_s5[NUM_LANES] [CHUNKS];
+  logic [ROOT_PART_W-1:0] root_low_part_s5 [NUM_LANES] [CHUNKS];
+  logic [     PART_W-1:0] part_s6          [NUM_LANES] [CHUNKS];
+  logic [   SCALED_W-1:0] scaled_s7        [NUM_LANES];
 
   always_ff @(posedge clk) begin
     if (stage_valid_q[4]) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         for (int chunk = 0; chunk < CHUNKS; chunk++) begin
-          part_s5[lane][chunk] <= total_s4[lane][chunk*CHUNK_W+:CHUNK_W] * root_s4;
+          root_high_part_s5[lane][chunk] <= total_s4[lane][chunk*CHUNK_W+:CHUNK_W]
+              * root_s4[lane][chunk][ROOT_W-1:ROOT_SPLIT_W];
+          root_low_part_s5[lane][chunk] <= total_s4[lane][chunk*CHUNK_W+:CHUNK_W]
+              * root_s4[lane][chunk][ROOT_SPLIT_W-1:0];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_q[5]) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        for (int chunk = 0; chunk < CHUNKS; chunk++) begin
+          part_s6[lane][chunk] <= (PART_W'(root_high_part_s5[lane][chunk]) << ROOT_SPLIT_W)
+              + PART_W'(root_low_part_s5[lane][chunk]);
         end
       end
     end
@@ -229,35 +282,33 @@ module slr_gain_noise
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_root_sum
     logic [SUM_HIGH_W-1:0] sum_high;
 
-    assign sum_high = (SUM_HIGH_W'(part_s5[lane][2]) << CHUNK_W) + SUM_HIGH_W'(part_s5[lane][1])
-        + SUM_HIGH_W'(part_s5[lane][0] >> CHUNK_W);
+    assign sum_high = (SUM_HIGH_W'(part_s6[lane][2]) << CHUNK_W) + SUM_HIGH_W'(part_s6[lane][1])
+        + SUM_HIGH_W'(part_s6[lane][0] >> CHUNK_W);
 
     always_ff @(posedge clk) begin
-      if (stage_valid_q[5]) begin
-        scaled_s6[lane] <= SCALED_W'(sum_high >> (ROOT_FRAC_W - CHUNK_W));
+      if (stage_valid_q[6]) begin
+        scaled_s7[lane] <= SCALED_W'(sum_high >> (ROOT_FRAC_W - CHUNK_W));
       end
     end
   end
 
   // --------------------------------------------------------------------------
-  // Stages 7 and 8: combine shift and limit
+  // Stage 8: combine shift and limit
   // --------------------------------------------------------------------------
 
-  logic [NUM_LANES-1:0][SCALED_W-1:0] shifted_s7;
+  logic [NUM_LANES-1:0][SCALED_W-1:0] shifted;
 
-  always_ff @(posedge clk) begin
-    if (stage_valid_q[6]) begin
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        shifted_s7[lane] <= scaled_s6[lane] >> combine_shift;
-      end
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      shifted[lane] = scaled_s7[lane] >> combine_shift;
     end
   end
 
   always_ff @(posedge clk) begin
     if (stage_valid_q[7]) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        noise.noise[lane] <= (shifted_s7[lane] > SCALED_W'(NOISE_MAX)) ? NOISE_MAX
-            : LANE_NOISE_W'(shifted_s7[lane]);
+        noise.noise[lane] <= (shifted[lane] > SCALED_W'(NOISE_MAX)) ? NOISE_MAX
+            : LANE_NOISE_W'(shifted[lane]);
       end
     end
   end

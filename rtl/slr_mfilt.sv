@@ -33,10 +33,16 @@ module slr_mfilt
   localparam int unsigned AHEAD_BINS = TAPS - 1 - FILT_CENTRE + BEAT_SAMPLES - 1;
   localparam int unsigned LOOKAHEAD_BEATS = AHEAD_BINS / BEAT_SAMPLES;
   localparam int unsigned STAGES = 6;
+  localparam int unsigned WINDOW_COPIES = 2;
+  localparam int unsigned COPY_PHASES = BEAT_SAMPLES / WINDOW_COPIES;
 
   if ((AHEAD_BINS + 1) % BEAT_SAMPLES != 0 || WINDOW_BINS != FILT_CENTRE + AHEAD_BINS + 1
       || GATE_BEATS <= LOOKAHEAD_BEATS) begin : g_bad_window
     $error("slr_mfilt: the window does not end on a beat boundary");
+  end
+
+  if (COPY_PHASES * WINDOW_COPIES != BEAT_SAMPLES) begin : g_bad_copies
+    $error("slr_mfilt: %0d window copies do not share the phases evenly", WINDOW_COPIES);
   end
 
   typedef struct packed {
@@ -46,31 +52,28 @@ module slr_mfilt
     logic [BEAT_SAMPLES-1:0][GAIN_W-1:0]    green_gain;
   } beat_tag_t;
 
-  typedef struct packed {
-    logic [NUM_LANES-1:0][TAPS-1:0][COEF_W-1:0] coef;
-    logic [NUM_LANES-1:0][SHIFT_W-1:0]          filt_shift;
-  } filt_set_t;
-
   // --------------------------------------------------------------------------
   // Settings
   // --------------------------------------------------------------------------
 
   // The unit keeps its own copy, taken in every cycle without a beat in the
   // unit. A gate is then filtered with the set that was active in the cycle
-  // before its first beat, and the multipliers start from local flops.
-  logic      [LOOKAHEAD_BEATS:0] lookahead_valid_q;
-  logic      [         STAGES:1] stage_valid_q;
-  logic                          unit_busy;
-  filt_set_t                     settings_q;
+  // before its first beat, and the multipliers start from local flops. The
+  // coefficient copies sit in the lanes, one for each phase.
+  logic [LOOKAHEAD_BEATS:0]              lookahead_valid_q;
+  logic [         STAGES:1]              stage_valid_q;
+  logic                                  unit_busy;
+  logic                                  settings_load;
+  logic [    NUM_LANES-1:0][SHIFT_W-1:0] filt_shift_q;
 
-  assign unit_busy = gain_mfilt_valid || |lookahead_valid_q || |stage_valid_q;
+  assign unit_busy     = gain_mfilt_valid || |lookahead_valid_q || |stage_valid_q;
+  assign settings_load = !unit_busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      settings_q <= '0;
-    end else if (!unit_busy) begin
-      settings_q.coef       <= regs_mfilt_settings.coef;
-      settings_q.filt_shift <= regs_mfilt_settings.filt_shift;
+      filt_shift_q <= '0;
+    end else if (settings_load) begin
+      filt_shift_q <= regs_mfilt_settings.filt_shift;
     end
   end
 
@@ -81,11 +84,10 @@ module slr_mfilt
   // The window shifts one beat a cycle while any beat is still on its way to
   // the centre, with zeros behind the gate's last beat. A first beat clears
   // the older bins, which gives the zeros ahead of the gate.
-  beat_tag_t                                              lookahead_tag_q[LOOKAHEAD_BEATS+1];
-  logic      [NUM_LANES-1:0][WINDOW_BINS-1:0][LANE_W-1:0] window_q;
-  logic                                                   window_shift;
-  logic                                                   window_clear;
-  beat_tag_t                                              input_tag;
+  beat_tag_t lookahead_tag_q[LOOKAHEAD_BEATS+1];
+  logic      window_shift;
+  logic      window_clear;
+  beat_tag_t input_tag;
 
   assign window_shift         = gain_mfilt_valid || |lookahead_valid_q;
   assign window_clear         = gain_mfilt_valid && gain_mfilt_beat.first;
@@ -112,16 +114,35 @@ module slr_mfilt
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (window_shift) begin
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        for (int bin = 0; bin < NEWEST_BIN; bin++) begin
-          window_q[lane][bin] <= window_clear ? '0 : window_q[lane][bin+BEAT_SAMPLES];
+  // Each copy of the window serves two phases and starts at the first bin
+  // that they read, so a window bit drives the multipliers of two phases
+  // only. dont_touch stops synthesis from joining the equal bins of the
+  // copies back into one high fan-out register.
+  logic [NUM_LANES-1:0][BEAT_SAMPLES-1:0][TAPS-1:0][LANE_W-1:0] phase_window;
+
+  for (genvar copy = 0; copy < WINDOW_COPIES; copy++) begin : g_window
+    localparam int unsigned FIRST_BIN = copy * COPY_PHASES;
+
+    (* dont_touch = "true" *)
+    logic [NUM_LANES-1:0][WINDOW_BINS-1:FIRST_BIN][LANE_W-1:0] window_q;
+
+    always_ff @(posedge clk) begin
+      if (window_shift) begin
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          for (int bin = FIRST_BIN; bin < NEWEST_BIN; bin++) begin
+            window_q[lane][bin] <= window_clear ? '0 : window_q[lane][bin+BEAT_SAMPLES];
+          end
+          for (int bin = 0; bin < BEAT_SAMPLES; bin++) begin
+            window_q[lane][NEWEST_BIN+bin] <=
+                gain_mfilt_valid ? gain_mfilt_beat.sample[lane][bin] : '0;
+          end
         end
-        for (int bin = 0; bin < BEAT_SAMPLES; bin++) begin
-          window_q[lane][NEWEST_BIN+bin] <=
-              gain_mfilt_valid ? gain_mfilt_beat.sample[lane][bin] : '0;
-        end
+      end
+    end
+
+    for (genvar phase = FIRST_BIN; phase < FIRST_BIN + COPY_PHASES; phase++) begin : g_phase
+      for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_window_lane
+        assign phase_window[lane][phase] = window_q[lane][phase+TAPS-1:phase];
       end
     end
   end
@@ -161,10 +182,12 @@ module slr_mfilt
         .STAGES(STAGES)
     ) u_lane (
         .clk       (clk),
+        .rst_n     (rst_n),
+        .coef_load (settings_load),
         .stage_load(stage_load),
-        .window    (window_q[lane]),
-        .coef      (settings_q.coef[lane]),
-        .filt_shift(settings_q.filt_shift[lane]),
+        .window    (phase_window[lane]),
+        .coef      (regs_mfilt_settings.coef[lane]),
+        .filt_shift(filt_shift_q[lane]),
         .filtered  (lane_filtered[lane])
     );
   end

@@ -6,15 +6,16 @@
 module slr_mfilt_lane
   import slr_pkg::*;
 #(
-    parameter  int unsigned STAGES      = 6,
-    localparam int unsigned WINDOW_BINS = TAPS + BEAT_SAMPLES - 1
+    parameter int unsigned STAGES = 6
 ) (
-    input  logic                                clk,
-    input  logic [        STAGES:1]             stage_load,
-    input  logic [ WINDOW_BINS-1:0][LANE_W-1:0] window,
-    input  logic [        TAPS-1:0][COEF_W-1:0] coef,
-    input  logic [     SHIFT_W-1:0]             filt_shift,
-    output logic [BEAT_SAMPLES-1:0][FILT_W-1:0] filtered
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic                                            coef_load,
+    input  logic [        STAGES:1]                         stage_load,
+    input  logic [BEAT_SAMPLES-1:0][  TAPS-1:0][LANE_W-1:0] window,
+    input  logic [        TAPS-1:0][COEF_W-1:0]             coef,
+    input  logic [     SHIFT_W-1:0]                         filt_shift,
+    output logic [BEAT_SAMPLES-1:0][FILT_W-1:0]             filtered
 );
 
   // --------------------------------------------------------------------------
@@ -40,6 +41,24 @@ module slr_mfilt_lane
   for (genvar phase = 0; phase < BEAT_SAMPLES; phase++) begin : g_phase
 
     // ------------------------------------------------------------------------
+    // Coefficient copy
+    // ------------------------------------------------------------------------
+
+    // Every phase holds its own copy, so a coefficient bit drives one
+    // multiplier. dont_touch stops synthesis from joining the equal copies
+    // back into one high fan-out register.
+    (* dont_touch = "true" *)
+    logic [TAPS-1:0][COEF_W-1:0] coef_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        coef_q <= '0;
+      end else if (coef_load) begin
+        coef_q <= coef;
+      end
+    end
+
+    // ------------------------------------------------------------------------
     // Stage 1: tap products
     // ------------------------------------------------------------------------
 
@@ -48,7 +67,7 @@ module slr_mfilt_lane
     always_ff @(posedge clk) begin
       if (stage_load[1]) begin
         for (int tap = 0; tap < TAPS; tap++) begin
-          product_s1[tap] <= $signed(window[phase+tap]) * $signed(coef[tap]);
+          product_s1[tap] <= $signed(window[phase][tap]) * $signed(coef_q[tap]);
         end
       end
     end

@@ -46,13 +46,13 @@ module slr_surf
   logic       [  THR_STAGES-1:0]                              beat_valid_q;
   beat_t      [  THR_STAGES-1:0]                              beat_q;
 
-  logic       [BEAT_SAMPLES-1:0][       THR_W-1:0]            green_threshold_s4;
-  logic       [             0:0][       THR_W-1:0]            nir_threshold_s4;
+  logic       [BEAT_SAMPLES-1:0][       THR_W-1:0]            green_threshold_s5;
+  logic       [             0:0][       THR_W-1:0]            nir_threshold_s5;
 
   logic       [    WINDOW_W-1:0]                              surf_lane_window;
-  logic       [   NUM_LANES-1:0][BEAT_SAMPLES-1:0][THR_W-1:0] surf_lane_threshold_s4;
-  logic       [   NUM_LANES-1:0]                              lane_fit_valid_s7;
-  surf_peak_t [   NUM_LANES-1:0]                              lane_fit_peak_s7;
+  logic       [   NUM_LANES-1:0][BEAT_SAMPLES-1:0][THR_W-1:0] surf_lane_threshold_s5;
+  logic       [   NUM_LANES-1:0]                              lane_fit_valid_s8;
+  surf_peak_t [   NUM_LANES-1:0]                              lane_fit_peak_s8;
 
   // --------------------------------------------------------------------------
   // Gate settings
@@ -88,7 +88,7 @@ module slr_surf
   assign surf_lane_window = gate_set_q.window;
 
   // --------------------------------------------------------------------------
-  // Thresholds, stages 1 to 4
+  // Thresholds, stages 1 to 5
   // --------------------------------------------------------------------------
 
   slr_surf_thr #(
@@ -100,7 +100,7 @@ module slr_surf
       .surf_thr_noise       (thr_noise[LANE_GREEN]),
       .surf_thr_gain        (mfilt_surf_beat.green_gain),
       .surf_thr_factor      (thr_factor[LANE_GREEN]),
-      .thr_surf_threshold_s4(green_threshold_s4)
+      .thr_surf_threshold_s5(green_threshold_s5)
   );
 
   slr_surf_thr #(
@@ -112,7 +112,7 @@ module slr_surf
       .surf_thr_noise       (thr_noise[LANE_NIR]),
       .surf_thr_gain        (thr_nir_gain),
       .surf_thr_factor      (thr_factor[LANE_NIR]),
-      .thr_surf_threshold_s4(nir_threshold_s4)
+      .thr_surf_threshold_s5(nir_threshold_s5)
   );
 
   // Beat delay to meet the thresholds
@@ -139,12 +139,12 @@ module slr_surf
   end
 
   always_comb begin
-    surf_lane_threshold_s4[LANE_GREEN] = green_threshold_s4;
-    surf_lane_threshold_s4[LANE_NIR]   = {BEAT_SAMPLES{nir_threshold_s4[0]}};
+    surf_lane_threshold_s5[LANE_GREEN] = green_threshold_s5;
+    surf_lane_threshold_s5[LANE_NIR]   = {BEAT_SAMPLES{nir_threshold_s5[0]}};
   end
 
   // --------------------------------------------------------------------------
-  // Lane search, stages 5 to 7
+  // Lane search, stages 6 to 8
   // --------------------------------------------------------------------------
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
@@ -152,14 +152,14 @@ module slr_surf
         .clk                   (clk),
         .rst_n                 (rst_n),
         .surf_lane_window      (surf_lane_window),
-        .surf_lane_valid_s4    (beat_valid_q[THR_STAGES-1]),
-        .surf_lane_first_s4    (beat_q[THR_STAGES-1].first),
-        .surf_lane_last_s4     (beat_q[THR_STAGES-1].last),
-        .surf_lane_sample_s4   (beat_q[THR_STAGES-1].sample[lane]),
-        .surf_lane_clip_s4     (beat_q[THR_STAGES-1].clip[lane]),
-        .surf_lane_threshold_s4(surf_lane_threshold_s4[lane]),
-        .lane_fit_valid_s7     (lane_fit_valid_s7[lane]),
-        .lane_fit_peak_s7      (lane_fit_peak_s7[lane])
+        .surf_lane_valid_s5    (beat_valid_q[THR_STAGES-1]),
+        .surf_lane_first_s5    (beat_q[THR_STAGES-1].first),
+        .surf_lane_last_s5     (beat_q[THR_STAGES-1].last),
+        .surf_lane_sample_s5   (beat_q[THR_STAGES-1].sample[lane]),
+        .surf_lane_clip_s5     (beat_q[THR_STAGES-1].clip[lane]),
+        .surf_lane_threshold_s5(surf_lane_threshold_s5[lane]),
+        .lane_fit_valid_s8     (lane_fit_valid_s8[lane]),
+        .lane_fit_peak_s8      (lane_fit_peak_s8[lane])
     );
   end
 
@@ -171,8 +171,8 @@ module slr_surf
       .clk              (clk),
       .rst_n            (rst_n),
       .surf_fit_offset  (gate_set_q.offset),
-      .lane_fit_valid_s7(&lane_fit_valid_s7),
-      .lane_fit_peak_s7 (lane_fit_peak_s7),
+      .lane_fit_valid_s8(&lane_fit_valid_s8),
+      .lane_fit_peak_s8 (lane_fit_peak_s8),
       .fit_surf_valid   (surf_regs_valid),
       .fit_surf_result  (surf_regs_result)
   );

@@ -9,8 +9,8 @@ module slr_surf_fit
     input  logic                                       clk,
     input  logic                                       rst_n,
     input  logic         [NUM_LANES-1:0][OFFSET_W-1:0] surf_fit_offset,
-    input  logic                                       lane_fit_valid_s7,
-    input  surf_peak_t   [NUM_LANES-1:0]               lane_fit_peak_s7,
+    input  logic                                       lane_fit_valid_s8,
+    input  surf_peak_t   [NUM_LANES-1:0]               lane_fit_peak_s8,
     output logic                                       fit_surf_valid,
     output surf_result_t                               fit_surf_result
 );
@@ -42,10 +42,10 @@ module slr_surf_fit
     logic [DIV_DIVISOR_W-1:0]  divisor;
   } fit_operands_t;
 
-  // fit_valid_q[0] is stage 8, each lane issues one cycle after the one before
+  // fit_valid_q[0] is stage 9, each lane issues one cycle after the one before
   logic          [       NUM_LANES:0]            fit_valid_q;
   fit_terms_t    [     NUM_LANES-1:0]            terms_next;
-  fit_terms_t    [     NUM_LANES-1:0]            terms_s8;
+  fit_terms_t    [     NUM_LANES-1:0]            terms_s9;
   fit_operands_t [     NUM_LANES-1:0]            operands_q;
   fit_operands_t [     NUM_LANES-1:0]            operands_next;
 
@@ -66,21 +66,21 @@ module slr_surf_fit
   logic                                          result_valid_q;
 
   // --------------------------------------------------------------------------
-  // Stage 8: fit terms
+  // Stage 9: fit terms
   // --------------------------------------------------------------------------
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fit_valid_q <= '0;
     end else begin
-      fit_valid_q <= {fit_valid_q[NUM_LANES-1:0], lane_fit_valid_s7};
+      fit_valid_q <= {fit_valid_q[NUM_LANES-1:0], lane_fit_valid_s8};
     end
   end
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_terms
     surf_peak_t peak;
 
-    assign peak = lane_fit_peak_s7[lane];
+    assign peak = lane_fit_peak_s8[lane];
     assign terms_next[lane].found = peak.found;
     assign terms_next[lane].bin = peak.bin;
     assign terms_next[lane].inner = peak.bin != '0 && peak.bin != LAST_BIN;
@@ -96,30 +96,30 @@ module slr_surf_fit
   end
 
   always_ff @(posedge clk) begin
-    if (lane_fit_valid_s7) begin
-      terms_s8 <= terms_next;
+    if (lane_fit_valid_s8) begin
+      terms_s9 <= terms_next;
     end
   end
 
   // --------------------------------------------------------------------------
-  // Stage 9: divider operands, one lane after the other
+  // Stage 10: divider operands, one lane after the other
   // --------------------------------------------------------------------------
 
   // A lane without a fit divides 0 by 0, so the divider never sees a stale
   // operand, and its quotient is discarded.
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      operands_next[lane].use_fit  = terms_s8[lane].found && terms_s8[lane].inner
-                                     && terms_s8[lane].den_half > 0;
-      operands_next[lane].negative = terms_s8[lane].num < 0;
+      operands_next[lane].use_fit  = terms_s9[lane].found && terms_s9[lane].inner
+                                     && terms_s9[lane].den_half > 0;
+      operands_next[lane].negative = terms_s9[lane].num < 0;
       operands_next[lane].dividend = '0;
       operands_next[lane].divisor = '0;
       if (operands_next[lane].use_fit) begin
         operands_next[lane].dividend = {
-          FILT_W'(operands_next[lane].negative ? -terms_s8[lane].num : terms_s8[lane].num),
+          FILT_W'(operands_next[lane].negative ? -terms_s9[lane].num : terms_s9[lane].num),
           FRAC_W'(0)
         };
-        operands_next[lane].divisor = {terms_s8[lane].den_half[DEN_HALF_W-2:0], 1'b0};
+        operands_next[lane].divisor = {terms_s9[lane].den_half[DEN_HALF_W-2:0], 1'b0};
       end
     end
   end
@@ -178,7 +178,7 @@ module slr_surf_fit
         frac[lane] = operands_q[lane].negative ? -signed'(FRAC_SUM_W'(frac_magnitude))
                                                : signed'(FRAC_SUM_W'(frac_magnitude));
       end
-      pos_sum[lane] = terms_s8[lane].base + POS_SUM_W'(frac[lane]);
+      pos_sum[lane] = terms_s9[lane].base + POS_SUM_W'(frac[lane]);
       if (pos_sum[lane] < 0) begin
         pos[lane] = '0;
       end else if (pos_sum[lane] > POS_MAX) begin
@@ -193,15 +193,15 @@ module slr_surf_fit
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       lane_result[lane] = '0;
-      if (terms_s8[lane].found) begin
+      if (terms_s9[lane].found) begin
         lane_result[lane].found    = 1'b1;
-        lane_result[lane].bin      = BIN_W'(terms_s8[lane].bin);
+        lane_result[lane].bin      = BIN_W'(terms_s9[lane].bin);
         lane_result[lane].frac     = frac[lane];
         lane_result[lane].pos      = pos[lane];
-        lane_result[lane].amp      = terms_s8[lane].amp;
-        lane_result[lane].width    = terms_s8[lane].width;
-        lane_result[lane].clipped  = terms_s8[lane].clipped;
-        lane_result[lane].edge_hit = terms_s8[lane].edge_hit;
+        lane_result[lane].amp      = terms_s9[lane].amp;
+        lane_result[lane].width    = terms_s9[lane].width;
+        lane_result[lane].clipped  = terms_s9[lane].clipped;
+        lane_result[lane].edge_hit = terms_s9[lane].edge_hit;
       end
     end
   end
@@ -213,7 +213,7 @@ module slr_surf_fit
       end
     end
     if (div_out_valid && div_out_tag == LANE_IDX_W'(NUM_LANES - 1)) begin
-      result_q.use_nir <= terms_s8[LANE_NIR].found;
+      result_q.use_nir <= terms_s9[LANE_NIR].found;
     end
   end
 

@@ -9,14 +9,14 @@ module slr_surf_lane
     input  logic                                      clk,
     input  logic                                      rst_n,
     input  logic       [    WINDOW_W-1:0]             surf_lane_window,
-    input  logic                                      surf_lane_valid_s4,
-    input  logic                                      surf_lane_first_s4,
-    input  logic                                      surf_lane_last_s4,
-    input  logic       [BEAT_SAMPLES-1:0][FILT_W-1:0] surf_lane_sample_s4,
-    input  logic       [BEAT_SAMPLES-1:0]             surf_lane_clip_s4,
-    input  logic       [BEAT_SAMPLES-1:0][ THR_W-1:0] surf_lane_threshold_s4,
-    output logic                                      lane_fit_valid_s7,
-    output surf_peak_t                                lane_fit_peak_s7
+    input  logic                                      surf_lane_valid_s5,
+    input  logic                                      surf_lane_first_s5,
+    input  logic                                      surf_lane_last_s5,
+    input  logic       [BEAT_SAMPLES-1:0][FILT_W-1:0] surf_lane_sample_s5,
+    input  logic       [BEAT_SAMPLES-1:0]             surf_lane_clip_s5,
+    input  logic       [BEAT_SAMPLES-1:0][ THR_W-1:0] surf_lane_threshold_s5,
+    output logic                                      lane_fit_valid_s8,
+    output surf_peak_t                                lane_fit_peak_s8
 );
 
   localparam int unsigned COMPARE_W = THR_W + 1;
@@ -26,24 +26,24 @@ module slr_surf_lane
   localparam logic [WIDTH_W-1:0] WIDTH_MAX = '1;
   localparam logic [SPAN_W-1:0] BEAT_SPAN = SPAN_W'(BEAT_SAMPLES);
 
-  // Stage 5
-  logic                                             valid_s5;
-  logic                                             first_s5;
-  logic                                             last_s5;
-  logic        [BEAT_SAMPLES-1:0]                   above_s5;
-  logic        [BEAT_SAMPLES-1:0][BEAT_SAMPLES-1:0] greater_s5;
-  logic        [BEAT_SAMPLES-1:0][      FILT_W-1:0] sample_s5;
-  logic        [BEAT_SAMPLES-1:0]                   clip_s5;
-
   // Stage 6
   logic                                             valid_s6;
   logic                                             first_s6;
   logic                                             last_s6;
-  logic        [ GATE_BEAT_W-1:0]                   beat_s6;
-  logic                                             winner_valid_s6;
-  logic        [      SLOT_W-1:0]                   winner_slot_s6;
-  logic signed [      FILT_W-1:0]                   winner_sample_s6;
+  logic        [BEAT_SAMPLES-1:0]                   above_s6;
+  logic        [BEAT_SAMPLES-1:0][BEAT_SAMPLES-1:0] greater_s6;
   logic        [BEAT_SAMPLES-1:0][      FILT_W-1:0] sample_s6;
+  logic        [BEAT_SAMPLES-1:0]                   clip_s6;
+
+  // Stage 7
+  logic                                             valid_s7;
+  logic                                             first_s7;
+  logic                                             last_s7;
+  logic        [ GATE_BEAT_W-1:0]                   beat_s7;
+  logic                                             winner_valid_s7;
+  logic        [      SLOT_W-1:0]                   winner_slot_s7;
+  logic signed [      FILT_W-1:0]                   winner_sample_s7;
+  logic        [BEAT_SAMPLES-1:0][      FILT_W-1:0] sample_s7;
 
   // Return start, window, width and clip state
   logic                                             found_q;
@@ -63,7 +63,7 @@ module slr_surf_lane
   logic                                             right_pending_q;
   logic signed [      FILT_W-1:0]                   last_sample_q;
 
-  // Stage 5 to 6 logic
+  // Stage 6 to 7 logic
   logic                                             searching;
   logic                                             start;
   logic        [      SLOT_W-1:0]                   first_above;
@@ -80,59 +80,59 @@ module slr_surf_lane
   logic        [BEAT_SAMPLES-1:0]                   winner;
   logic        [      SLOT_W-1:0]                   winner_slot;
 
-  // Stage 6 to 7 logic
+  // Stage 7 to 8 logic
   logic                                             take;
   logic                                             max_valid;
   logic                                             right_pending;
 
   // --------------------------------------------------------------------------
-  // Stage 5: threshold and pairwise compares
+  // Stage 6: threshold and pairwise compares
   // --------------------------------------------------------------------------
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s5 <= 1'b0;
+      valid_s6 <= 1'b0;
     end else begin
-      valid_s5 <= surf_lane_valid_s4;
+      valid_s6 <= surf_lane_valid_s5;
     end
   end
 
-  // greater_s5[i][j] is only formed for i > j, where it holds y(i) > y(j)
+  // greater_s6[i][j] is only formed for i > j, where it holds y(i) > y(j)
   always_ff @(posedge clk) begin
-    if (surf_lane_valid_s4) begin
-      first_s5   <= surf_lane_first_s4;
-      last_s5    <= surf_lane_last_s4;
-      sample_s5  <= surf_lane_sample_s4;
-      clip_s5    <= surf_lane_clip_s4;
-      greater_s5 <= '0;
+    if (surf_lane_valid_s5) begin
+      first_s6   <= surf_lane_first_s5;
+      last_s6    <= surf_lane_last_s5;
+      sample_s6  <= surf_lane_sample_s5;
+      clip_s6    <= surf_lane_clip_s5;
+      greater_s6 <= '0;
       for (int i = 0; i < BEAT_SAMPLES; i++) begin
-        above_s5[i] <= signed'(COMPARE_W'(signed'(surf_lane_sample_s4[i])))
-                       > signed'(COMPARE_W'(surf_lane_threshold_s4[i]));
+        above_s6[i] <= signed'(COMPARE_W'(signed'(surf_lane_sample_s5[i])))
+                       > signed'(COMPARE_W'(surf_lane_threshold_s5[i]));
         for (int j = 0; j < i; j++) begin
-          greater_s5[i][j] <= signed'(surf_lane_sample_s4[i]) > signed'(surf_lane_sample_s4[j]);
+          greater_s6[i][j] <= signed'(surf_lane_sample_s5[i]) > signed'(surf_lane_sample_s5[j]);
         end
       end
     end
   end
 
   // --------------------------------------------------------------------------
-  // Stage 6: return start, window, width, beat maximum
+  // Stage 7: return start, window, width, beat maximum
   // --------------------------------------------------------------------------
 
   always_comb begin
-    searching   = first_s5 || !found_q;
-    start       = valid_s5 && searching && (above_s5 != '0);
-    beat_index  = first_s5 ? '0 : beat_count_q;
+    searching   = first_s6 || !found_q;
+    start       = valid_s6 && searching && (above_s6 != '0);
+    beat_index  = first_s6 ? '0 : beat_count_q;
 
     first_above = '0;
     for (int i = BEAT_SAMPLES - 1; i >= 0; i--) begin
-      if (above_s5[i]) begin
+      if (above_s6[i]) begin
         first_above = SLOT_W'(i);
       end
     end
 
     // Window bins still to come after this beat
-    remain      = first_s5 ? '0 : remain_q;
+    remain      = first_s6 ? '0 : remain_q;
     span        = SPAN_W'(first_above) + SPAN_W'(surf_lane_window);
     window_mask = '0;
     remain_next = remain;
@@ -141,7 +141,7 @@ module slr_surf_lane
         window_mask[i] = (SLOT_W'(i) >= first_above) && (SPAN_W'(i) < span);
       end
       remain_next = (span > BEAT_SPAN) ? WINDOW_W'(span - BEAT_SPAN) : '0;
-    end else if (valid_s5) begin
+    end else if (valid_s6) begin
       for (int i = 0; i < BEAT_SAMPLES; i++) begin
         window_mask[i] = SPAN_W'(i) < SPAN_W'(remain);
       end
@@ -149,29 +149,29 @@ module slr_surf_lane
     end
 
     // Run of bins above threshold from the return start
-    run_counting = valid_s5 && (start || (!first_s5 && run_open_q));
+    run_counting = valid_s6 && (start || (!first_s6 && run_open_q));
     run_origin   = start ? first_above : '0;
     run_going    = run_counting;
     run_count    = '0;
     for (int i = 0; i < BEAT_SAMPLES; i++) begin
       if (SLOT_W'(i) >= run_origin) begin
-        if (run_going && above_s5[i]) begin
+        if (run_going && above_s6[i]) begin
           run_count = run_count + 1'b1;
         end else begin
           run_going = 1'b0;
         end
       end
     end
-    width_sum = WIDTH_SUM_W'(first_s5 ? '0 : width_q) + WIDTH_SUM_W'(run_count);
+    width_sum = WIDTH_SUM_W'(first_s6 ? '0 : width_q) + WIDTH_SUM_W'(run_count);
 
     // First bin holding the beat maximum within the window
     for (int i = 0; i < BEAT_SAMPLES; i++) begin
       winner[i] = window_mask[i];
       for (int j = 0; j < BEAT_SAMPLES; j++) begin
-        if (j < i && window_mask[j] && !greater_s5[i][j]) begin
+        if (j < i && window_mask[j] && !greater_s6[i][j]) begin
           winner[i] = 1'b0;
         end
-        if (j > i && window_mask[j] && greater_s5[j][i]) begin
+        if (j > i && window_mask[j] && greater_s6[j][i]) begin
           winner[i] = 1'b0;
         end
       end
@@ -186,8 +186,8 @@ module slr_surf_lane
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s6        <= 1'b0;
-      winner_valid_s6 <= 1'b0;
+      valid_s7        <= 1'b0;
+      winner_valid_s7 <= 1'b0;
       found_q         <= 1'b0;
       remain_q        <= '0;
       run_open_q      <= 1'b0;
@@ -195,14 +195,14 @@ module slr_surf_lane
       clipped_q       <= 1'b0;
       beat_count_q    <= '0;
     end else begin
-      valid_s6        <= valid_s5;
-      winner_valid_s6 <= window_mask != '0;
-      if (valid_s5) begin
-        found_q      <= (!first_s5 && found_q) || start;
+      valid_s7        <= valid_s6;
+      winner_valid_s7 <= window_mask != '0;
+      if (valid_s6) begin
+        found_q      <= (!first_s6 && found_q) || start;
         remain_q     <= remain_next;
         run_open_q   <= run_going;
         width_q      <= (width_sum > WIDTH_SUM_W'(WIDTH_MAX)) ? WIDTH_MAX : WIDTH_W'(width_sum);
-        clipped_q    <= (!first_s5 && clipped_q) || ((clip_s5 & window_mask) != '0);
+        clipped_q    <= (!first_s6 && clipped_q) || ((clip_s6 & window_mask) != '0);
         beat_count_q <= beat_index + 1'b1;
       end
     end
@@ -215,36 +215,36 @@ module slr_surf_lane
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s5) begin
-      first_s6         <= first_s5;
-      last_s6          <= last_s5;
-      beat_s6          <= beat_index;
-      winner_slot_s6   <= winner_slot;
-      winner_sample_s6 <= signed'(sample_s5[winner_slot]);
-      sample_s6        <= sample_s5;
+    if (valid_s6) begin
+      first_s7         <= first_s6;
+      last_s7          <= last_s6;
+      beat_s7          <= beat_index;
+      winner_slot_s7   <= winner_slot;
+      winner_sample_s7 <= signed'(sample_s6[winner_slot]);
+      sample_s7        <= sample_s6;
     end
   end
 
   // --------------------------------------------------------------------------
-  // Stage 7: running maximum and its neighbours
+  // Stage 8: running maximum and its neighbours
   // --------------------------------------------------------------------------
 
   always_comb begin
-    max_valid = !first_s6 && max_valid_q;
-    right_pending = !first_s6 && right_pending_q;
-    take = valid_s6 && winner_valid_s6 && (!max_valid || (winner_sample_s6 > max_sample_q));
+    max_valid = !first_s7 && max_valid_q;
+    right_pending = !first_s7 && right_pending_q;
+    take = valid_s7 && winner_valid_s7 && (!max_valid || (winner_sample_s7 > max_sample_q));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lane_fit_valid_s7 <= 1'b0;
+      lane_fit_valid_s8 <= 1'b0;
       max_valid_q       <= 1'b0;
       right_pending_q   <= 1'b0;
     end else begin
-      lane_fit_valid_s7 <= valid_s6 && last_s6;
-      if (valid_s6) begin
+      lane_fit_valid_s8 <= valid_s7 && last_s7;
+      if (valid_s7) begin
         max_valid_q     <= max_valid || take;
-        right_pending_q <= take ? (winner_slot_s6 == SLOT_W'(BEAT_SAMPLES - 1)) : 1'b0;
+        right_pending_q <= take ? (winner_slot_s7 == SLOT_W'(BEAT_SAMPLES - 1)) : 1'b0;
       end
     end
   end
@@ -252,20 +252,20 @@ module slr_surf_lane
   // y(m + 1) of a maximum in the last slot arrives with the next beat
   always_ff @(posedge clk) begin
     if (take) begin
-      max_sample_q <= winner_sample_s6;
-      max_bin_q <= {beat_s6, winner_slot_s6};
-      left_q <= (winner_slot_s6 == '0) ? last_sample_q : signed'(sample_s6[winner_slot_s6-1'b1]);
-      if (winner_slot_s6 != SLOT_W'(BEAT_SAMPLES - 1)) begin
-        right_q <= signed'(sample_s6[winner_slot_s6+1'b1]);
+      max_sample_q <= winner_sample_s7;
+      max_bin_q <= {beat_s7, winner_slot_s7};
+      left_q <= (winner_slot_s7 == '0) ? last_sample_q : signed'(sample_s7[winner_slot_s7-1'b1]);
+      if (winner_slot_s7 != SLOT_W'(BEAT_SAMPLES - 1)) begin
+        right_q <= signed'(sample_s7[winner_slot_s7+1'b1]);
       end
-    end else if (valid_s6 && right_pending) begin
-      right_q <= signed'(sample_s6[0]);
+    end else if (valid_s7 && right_pending) begin
+      right_q <= signed'(sample_s7[0]);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_s6) begin
-      last_sample_q <= signed'(sample_s6[BEAT_SAMPLES-1]);
+    if (valid_s7) begin
+      last_sample_q <= signed'(sample_s7[BEAT_SAMPLES-1]);
     end
   end
 
@@ -274,14 +274,14 @@ module slr_surf_lane
   // --------------------------------------------------------------------------
 
   always_comb begin
-    lane_fit_peak_s7.found   = found_q;
-    lane_fit_peak_s7.start   = start_bin_q;
-    lane_fit_peak_s7.bin     = max_bin_q;
-    lane_fit_peak_s7.left    = left_q;
-    lane_fit_peak_s7.peak    = max_sample_q;
-    lane_fit_peak_s7.right   = right_q;
-    lane_fit_peak_s7.width   = width_q;
-    lane_fit_peak_s7.clipped = clipped_q;
+    lane_fit_peak_s8.found   = found_q;
+    lane_fit_peak_s8.start   = start_bin_q;
+    lane_fit_peak_s8.bin     = max_bin_q;
+    lane_fit_peak_s8.left    = left_q;
+    lane_fit_peak_s8.peak    = max_sample_q;
+    lane_fit_peak_s8.right   = right_q;
+    lane_fit_peak_s8.width   = width_q;
+    lane_fit_peak_s8.clipped = clipped_q;
   end
 
 endmodule

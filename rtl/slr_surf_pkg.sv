@@ -14,7 +14,7 @@ package slr_surf_pkg;
   localparam int unsigned THR_SHIFT = 12;
   localparam int unsigned NOISE_GAIN_W = LANE_NOISE_W + GAIN_W - THR_SHIFT;
   localparam int unsigned THR_W = NOISE_GAIN_W + FACTOR_W - THR_SHIFT;
-  localparam int unsigned THR_STAGES = 4;
+  localparam int unsigned THR_STAGES = 5;
 
   // --------------------------------------------------------------------------
   // Search and fit

@@ -20,8 +20,8 @@ module slr_surf_chk
     input logic                         surf_regs_valid,
     input surf_result_t                 surf_regs_result,
     input logic         [ WINDOW_W-1:0] surf_lane_window,
-    input logic         [NUM_LANES-1:0] lane_fit_valid_s7,
-    input surf_peak_t   [NUM_LANES-1:0] lane_fit_peak_s7,
+    input logic         [NUM_LANES-1:0] lane_fit_valid_s8,
+    input surf_peak_t   [NUM_LANES-1:0] lane_fit_peak_s8,
     input logic         [NUM_LANES-1:0] div_issue
 );
 
@@ -114,7 +114,7 @@ module slr_surf_chk
 
   a_lanes_together :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lane_fit_valid_s7 == '0 || lane_fit_valid_s7 == '1)
+      lane_fit_valid_s8 == '0 || lane_fit_valid_s8 == '1)
   else $error("slr_surf: lanes finished in different cycles");
 
   a_divider_one_lane :
@@ -134,28 +134,28 @@ module slr_surf_chk
     int unsigned window_end;
     surf_lane_t  result;
 
-    assign window_end = (int'(lane_fit_peak_s7[lane].start) + int'(surf_lane_window) - 1
+    assign window_end = (int'(lane_fit_peak_s8[lane].start) + int'(surf_lane_window) - 1
                          > GATE_SAMPLES - 1) ? GATE_SAMPLES - 1
-                       : int'(lane_fit_peak_s7[lane].start) + int'(surf_lane_window) - 1;
+                       : int'(lane_fit_peak_s8[lane].start) + int'(surf_lane_window) - 1;
     assign result = surf_regs_result.lane[lane];
 
     a_peak_in_window :
     assert property (@(posedge clk) disable iff (!rst_n)
-        lane_fit_valid_s7[lane] && lane_fit_peak_s7[lane].found |->
-        lane_fit_peak_s7[lane].start <= lane_fit_peak_s7[lane].bin
-        && int'(lane_fit_peak_s7[lane].bin) <= window_end)
+        lane_fit_valid_s8[lane] && lane_fit_peak_s8[lane].found |->
+        lane_fit_peak_s8[lane].start <= lane_fit_peak_s8[lane].bin
+        && int'(lane_fit_peak_s8[lane].bin) <= window_end)
     else
       $error(
           "slr_surf: lane %0d peak %0d outside window from %0d",
           lane,
-          lane_fit_peak_s7[lane].bin,
-          lane_fit_peak_s7[lane].start
+          lane_fit_peak_s8[lane].bin,
+          lane_fit_peak_s8[lane].start
       );
 
     a_peak_width :
     assert property (@(posedge clk) disable iff (!rst_n)
-        lane_fit_valid_s7[lane] && lane_fit_peak_s7[lane].found |->
-        lane_fit_peak_s7[lane].width != '0)
+        lane_fit_valid_s8[lane] && lane_fit_peak_s8[lane].found |->
+        lane_fit_peak_s8[lane].width != '0)
     else $error("slr_surf: lane %0d found with width 0", lane);
 
     a_unfound_zero :
