@@ -1,0 +1,2 @@
+dv/unit/range/tb_range_pkg.sv
+dv/unit/range/tb_range.sv

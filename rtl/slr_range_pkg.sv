@@ -1,0 +1,74 @@
+// ============================================================================
+// slr_range_pkg.sv : range unit widths and constants
+// ============================================================================
+
+package slr_range_pkg;
+
+  import slr_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Nav beats
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned NAV_COUNT_W = $clog2(NAV_FIFO_DEPTH + 1);
+
+  typedef struct packed {
+    logic signed [SINE_W-1:0] sine;
+    logic [TAG_W-1:0]         tag;
+  } nav_beat_t;
+
+  // --------------------------------------------------------------------------
+  // Snell terms
+  // --------------------------------------------------------------------------
+
+  // In-water sine and cosine, Q1.15. The cosine reaches 2^15 at normal
+  // incidence, so it takes one bit more than the sine.
+  localparam int unsigned TRIG_FRAC_W = 15;
+  localparam int unsigned WATER_SIN_W = TRIG_FRAC_W;
+  localparam int unsigned WATER_COS_W = TRIG_FRAC_W + 1;
+  localparam int unsigned SINE_MAG_W = SINE_W;
+  localparam int unsigned INDEX_FRAC_W = 14;
+  localparam int unsigned RADICAND_W = 2 * TRIG_FRAC_W + 2;
+  localparam logic [RADICAND_W-1:0] RADICAND_ONE = RADICAND_W'(1) << (2 * TRIG_FRAC_W);
+
+  // Millimetres per sample, Q.14, round(2^14 c / (2 x 1.536 GHz))
+  localparam int unsigned PATH_SCALE = 1_598_893;
+  localparam int unsigned PATH_SCALE_W = $clog2(PATH_SCALE + 1);
+
+  // One divider serves the index constant and the sine. The quotient is
+  // wide enough for PATH_SCALE / 1.
+  localparam int unsigned SNELL_DIVIDEND_W = SINE_MAG_W + INDEX_FRAC_W;
+  localparam int unsigned SNELL_QUOTIENT_W = PATH_SCALE_W;
+
+  // --------------------------------------------------------------------------
+  // Path and depth
+  // --------------------------------------------------------------------------
+
+  // P = W x PATH_SCALE / n is formed as W x q + floor(W x r / n), with q and
+  // r the quotient and remainder of PATH_SCALE / n, so the divider after the
+  // bottom result needs only the bits of the water path.
+  localparam int unsigned REM_W = INDEX_W;
+  localparam int unsigned PATH_DIVIDEND_W = WATER_PATH_W + REM_W;
+  localparam int unsigned PATH_QUOTIENT_W = WATER_PATH_W;
+  localparam int unsigned PATH_PRODUCT_W = WATER_PATH_W + SNELL_QUOTIENT_W;
+  localparam int unsigned PATH_W = PATH_PRODUCT_W + 1;
+
+  // The depth uses the path held at 32 bits and the offset at 38 bits. Above
+  // these the result saturates for any cosine (at least 255) and any sine
+  // that is not 0.
+  localparam int unsigned DEPTH_PATH_W = 32;
+  localparam int unsigned HORIZ_PATH_W = 38;
+  localparam int unsigned PART_W = 16;
+  // Fraction bits of the path (Q.8) times a Q1.15 term
+  localparam int unsigned ROUND_SHIFT = FRAC_W + TRIG_FRAC_W;
+
+  // --------------------------------------------------------------------------
+  // Tracker
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned ERROR_W = POS_W + 1;
+  localparam int unsigned STEP_ERROR_W = ERROR_W - FRAC_W;
+  localparam int unsigned LIMIT_W = DELAY_W + 1;
+  localparam int unsigned TRACK_SUM_W = DELAY_W + 2;
+
+endpackage
