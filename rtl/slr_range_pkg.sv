@@ -28,15 +28,20 @@ package slr_range_pkg;
   localparam int unsigned WATER_COS_W = TRIG_FRAC_W + 1;
   localparam int unsigned SINE_MAG_W = SINE_W;
   localparam int unsigned INDEX_FRAC_W = 14;
-  localparam int unsigned RADICAND_W = 2 * TRIG_FRAC_W + 2;
-  localparam logic [RADICAND_W-1:0] RADICAND_ONE = RADICAND_W'(1) << (2 * TRIG_FRAC_W);
+
+  // The root of 4 (1 - sin^2) carries one fraction bit below the cosine, for
+  // the rounding. Its radicand 2^32 - 4 sin^2 is held at an even width.
+  localparam int unsigned ROOT_W = WATER_COS_W + 1;
+  localparam int unsigned RADICAND_W = 2 * ROOT_W;
+  localparam logic [RADICAND_W-1:0] RADICAND_ONE = RADICAND_W'(1) << (2 * (TRIG_FRAC_W + 1));
 
   // Millimetres per sample, Q.14, round(2^14 c / (2 x 1.536 GHz))
   localparam int unsigned PATH_SCALE = 1_598_893;
   localparam int unsigned PATH_SCALE_W = $clog2(PATH_SCALE + 1);
 
-  // One divider serves the index constant and the sine. The quotient is
-  // wide enough for PATH_SCALE / 1.
+  // One divider serves the index constant and the sine. The sine dividend
+  // with its rounding half stays below 2^30, and the quotient is wide enough
+  // for PATH_SCALE / 1.
   localparam int unsigned SNELL_DIVIDEND_W = SINE_MAG_W + INDEX_FRAC_W;
   localparam int unsigned SNELL_QUOTIENT_W = PATH_SCALE_W;
 

@@ -25,13 +25,44 @@ module slr_range_snell
   localparam logic [REM_W-1:0] PATH_SCALE_LOW = REM_W'(PATH_SCALE);
 
   // --------------------------------------------------------------------------
+  // Sine dividend
+  // --------------------------------------------------------------------------
+
+  // The rounded sine floor((2^15 s + n) / 2n) equals floor((2^14 s +
+  // floor(n/2)) / n) for every s and n, so the sine keeps the divisor n of
+  // the path constant. The dividend is registered to keep the magnitude and
+  // the add off the divider's overflow test.
+  logic [      SINE_MAG_W-1:0] sine_magnitude;
+  logic [SNELL_DIVIDEND_W-1:0] sine_dividend;
+  logic                        sine_issue_q;
+  logic [SNELL_DIVIDEND_W-1:0] sine_dividend_q;
+
+  assign sine_magnitude = nav_snell_sine[SINE_W-1] ? SINE_MAG_W'(-nav_snell_sine)
+                                                   : SINE_MAG_W'(nav_snell_sine);
+  assign sine_dividend = {sine_magnitude, INDEX_FRAC_W'(0)}
+                       + SNELL_DIVIDEND_W'(range_snell_index >> 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sine_issue_q <= 1'b0;
+    end else begin
+      sine_issue_q <= nav_snell_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (nav_snell_valid) begin
+      sine_dividend_q      <= sine_dividend;
+      snell_depth_negative <= nav_snell_sine[SINE_W-1];
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Divider issue
   // --------------------------------------------------------------------------
 
-  // The index constant issues in the end-of-gate cycle. The sine follows
-  // the nav match, which ends one cycle later at the earliest, so the two
-  // never meet.
-  logic [      SINE_MAG_W-1:0] sine_magnitude;
+  // The index constant issues in the end-of-gate cycle and the sine two
+  // cycles after the nav match ends, so the two never meet.
   logic                        div_in_valid;
   logic [SNELL_DIVIDEND_W-1:0] div_in_dividend;
   logic                        div_in_tag;
@@ -39,13 +70,9 @@ module slr_range_snell
   logic [SNELL_QUOTIENT_W-1:0] div_out_quotient;
   logic                        div_out_tag;
 
-  assign sine_magnitude = nav_snell_sine[SINE_W-1] ? SINE_MAG_W'(-nav_snell_sine)
-                                                   : SINE_MAG_W'(nav_snell_sine);
-
-  assign div_in_valid = capture_range_gate_end || nav_snell_valid;
-  assign div_in_tag = nav_snell_valid ? KIND_SINE : KIND_INDEX;
-  assign div_in_dividend = nav_snell_valid ? {sine_magnitude, INDEX_FRAC_W'(0)}
-                                           : SNELL_DIVIDEND_W'(PATH_SCALE);
+  assign div_in_valid = capture_range_gate_end || sine_issue_q;
+  assign div_in_tag = sine_issue_q ? KIND_SINE : KIND_INDEX;
+  assign div_in_dividend = sine_issue_q ? sine_dividend_q : SNELL_DIVIDEND_W'(PATH_SCALE);
 
   slr_div #(
       .DIVIDEND_W(SNELL_DIVIDEND_W),
@@ -63,12 +90,6 @@ module slr_range_snell
       .out_quotient(div_out_quotient),
       .out_tag     (div_out_tag)
   );
-
-  always_ff @(posedge clk) begin
-    if (nav_snell_valid) begin
-      snell_depth_negative <= nav_snell_sine[SINE_W-1];
-    end
-  end
 
   // --------------------------------------------------------------------------
   // Path constants
@@ -114,7 +135,7 @@ module slr_range_snell
   logic [2*WATER_SIN_W-1:0] square_s2;
   logic [   RADICAND_W-1:0] sqrt_in_radicand;
   logic                     sqrt_out_valid;
-  logic [  WATER_COS_W-1:0] sqrt_out_root;
+  logic [       ROOT_W-1:0] sqrt_out_root;
   logic                     sqrt_out_tag;
 
   assign sine_out = div_out_valid && (div_out_tag == KIND_SINE);
@@ -142,7 +163,7 @@ module slr_range_snell
     end
   end
 
-  assign sqrt_in_radicand = RADICAND_ONE - RADICAND_W'(square_s2);
+  assign sqrt_in_radicand = RADICAND_ONE - (RADICAND_W'(square_s2) << 2);
 
   slr_sqrt #(
       .IN_W (RADICAND_W),
@@ -164,9 +185,10 @@ module slr_range_snell
     end
   end
 
+  // floor((root + 1) / 2), the cosine rounded to nearest
   always_ff @(posedge clk) begin
     if (sqrt_out_valid) begin
-      snell_depth_cos <= sqrt_out_root;
+      snell_depth_cos <= sqrt_out_root[ROOT_W-1:1] + WATER_COS_W'(sqrt_out_root[0]);
     end
   end
 

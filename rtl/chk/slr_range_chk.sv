@@ -49,6 +49,7 @@ module slr_range_chk
     input logic                            scan_take,
     input logic                            scan_done,
     input logic                            nav_done,
+    input logic                            snell_sine_issue,
     input logic                            snell_remainder_valid,
     input logic                            snell_cos_valid,
     input logic                            depth_constants_used,
@@ -265,7 +266,8 @@ module slr_range_chk
   end
 
   a_divider_issue :
-  assert property (@(posedge clk) disable iff (!rst_n) !(capture_range_gate_end && nav_done))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(capture_range_gate_end && snell_sine_issue))
   else begin
     failures++;
     $error("slr_range: index constant and sine issued together");
@@ -440,6 +442,7 @@ bind slr_range slr_range_chk u_slr_range_chk (
     .scan_take            (u_nav.scan_take),
     .scan_done            (u_nav.scan_done),
     .nav_done             (u_nav.nav_snell_valid),
+    .snell_sine_issue     (u_snell.sine_issue_q),
     .snell_remainder_valid(u_snell.remainder_valid_s1),
     .snell_cos_valid      (u_snell.sqrt_out_valid),
     .depth_constants_used (u_depth.valid_s1),

@@ -17,6 +17,8 @@ module tb_range;
   // tracker pulse
   localparam longint DEPTH_LATENCY   = 27;
   localparam longint TRACK_AFTER     = 3;
+  // Earliest bottom result after the end-of-gate pulse
+  localparam int     BOTTOM_FIRST    = 40;
   // Last cycles after the end-of-gate pulse (E + 2) for E + 120 and E + 100
   localparam longint RESULT_LAST     = 118;
   localparam longint TRACK_LAST      = 98;
@@ -151,6 +153,7 @@ module tb_range;
   int        count_in_air = 0;
   int        count_reset_beat = 0;
   int        count_first_cycle = 0;
+  int        count_long_match = 0;
 
   // Accuracy against float64
   real       worst_depth_error = 0.0;
@@ -228,13 +231,17 @@ module tb_range;
   endfunction
 
   function automatic void model_match(int shot_tag);
+    int drops;
+    drops = 0;
     while (model_fifo.size() > 0) begin
       int distance;
       distance = tag_distance(shot_tag, model_fifo[0].tag);
       if (distance == 0 || distance >= TAG_HALF) break;
       void'(model_fifo.pop_front());
+      drops++;
       count_dropped++;
     end
+    if (drops >= NAV_DEPTH - 1) count_long_match++;
     if (model_fifo.size() > 0 && model_fifo[0].tag == shot_tag) begin
       gate_sine = model_fifo[0].sine;
       model_sine_latest = gate_sine;
@@ -538,7 +545,7 @@ module tb_range;
     gate_t gate;
     gate.seq = seq;
     gate.accum_at = random_int(1, 12);
-    gate.bottom_at = random_int(40, 83);
+    gate.bottom_at = random_int(BOTTOM_FIRST, 83);
     gate.surf_at = random_int(gate.accum_at + 1, gate.bottom_at - 1);
     gate.final_shot = chance(70);
     gate.delay = random_delay();
@@ -715,6 +722,27 @@ module tb_range;
 
     // Basic matches
     for (int i = 0; i < 8; i++) simple_gate(random_sine());
+
+    // The longest matches, sixteen earlier beats and then fifteen with the
+    // shot's own, meet the earliest bottom result
+    for (int own = 0; own < 2; own++) begin
+      gate_t gate;
+      nav_idle_percent = 0;
+      for (int i = NAV_DEPTH - own; i > 0; i--) begin
+        queue_tag(int'(seq_next) - i, random_sine(), cycle);
+      end
+      if (own == 1) queue_beat(seq_next, random_sine(), cycle);
+      wait_after(cycle + 2 * NAV_DEPTH);
+      nav_idle_percent = 20;
+      at = next_gate_at(GATE_GAP_MIN);
+      gate = random_gate(seq_next);
+      gate.surf_at = random_int(gate.accum_at + 1, BOTTOM_FIRST - 1);
+      gate.bottom_at = BOTTOM_FIRST;
+      gate.bottom_found = 1'b1;
+      gate.water = random_water();
+      run_gate(at, gate);
+      seq_next++;
+    end
 
     // Missing beat: stale with the latest sine
     at = next_gate_at(GATE_GAP_MIN);
@@ -1160,7 +1188,7 @@ module tb_range;
           || count_track_drop[1] == 0 || count_track_drop[2] == 0
           || count_track_keep_miss == 0 || count_clamp_low == 0 || count_clamp_high == 0
           || count_step_limited == 0 || count_non_final == 0 || count_in_air == 0
-          || count_first_cycle == 0) begin
+          || count_first_cycle == 0 || count_long_match < 2) begin
         errors++;
         $error("tb_range: coverage short");
       end
@@ -1175,8 +1203,9 @@ module tb_range;
 
     failures = u_dut.u_slr_range_chk.failures;
     $display(
-        "tb_range: %0d gates, %0d matched, %0d stale (%0d at a later tag), %0d dropped, %0d flushed",
-        gates_driven, count_matched, count_stale, count_stale_later, count_dropped, count_flushed);
+        "tb_range: %0d gates, %0d matched, %0d stale (%0d at a later tag), %0d dropped (%0d long matches), %0d flushed",
+        gates_driven, count_matched, count_stale, count_stale_later, count_dropped,
+        count_long_match, count_flushed);
     $display(
         "tb_range: tracker drops by hold 0/1/3+ %0d/%0d/%0d, %0d misses held, clamps %0d/%0d, %0d step-limited",
         count_track_drop[0], count_track_drop[1], count_track_drop[2], count_track_keep_miss,

@@ -60,9 +60,9 @@ package tb_range_pkg;
     longint horiz_value;
 
     magnitude = (sine < 0) ? -longint'(sine) : longint'(sine);
-    sin_water = magnitude * 16384 / index;
+    sin_water = (32_768 * magnitude + longint'(index)) / (2 * longint'(index));
     if (sin_water > SIN_LIMIT) sin_water = SIN_LIMIT;
-    cos_water = isqrt((longint'(1) << 30) - sin_water * sin_water);
+    cos_water = (isqrt((longint'(1) << 32) - 4 * sin_water * sin_water) + 1) / 2;
     path = water * PATH_SCALE / index;
     depth_value = (path * cos_water + (longint'(1) << 22)) >>> 23;
     horiz_value = (path * sin_water + (longint'(1) << 22)) >>> 23;
