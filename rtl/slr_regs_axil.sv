@@ -40,12 +40,16 @@ module slr_regs_axil
     input  logic [AXIL_DATA_W-1:0] map_axil_read_data,
     input  logic                   map_axil_read_ok,
 
-    // Gain table window
+    // Table windows
     input  logic       map_axil_commit_busy,
     input  logic       map_axil_gain_swap,
     output logic       axil_map_gain_written,
     output table_req_t regs_gain_table_req,
-    input  table_rsp_t gain_regs_table_rsp
+    input  table_rsp_t gain_regs_table_rsp,
+    input  logic       map_axil_decay_swap,
+    output logic       axil_map_decay_written,
+    output table_req_t regs_bottom_table_req,
+    input  table_rsp_t bottom_regs_table_rsp
 );
 
   // --------------------------------------------------------------------------
@@ -110,7 +114,7 @@ module slr_regs_axil
   assign write_strb = w_held_q ? w_strb_q : s_axil_wstrb;
   assign write_space = space_of(write_word);
 
-  assign write_table_start = write_go && write_space == SPACE_GAIN && write_strb == STRB_ALL &&
+  assign write_table_start = write_go && write_space != SPACE_REGS && write_strb == STRB_ALL &&
                              !map_axil_commit_busy;
   assign write_answer = write_go && !write_table_start;
   assign write_answer_resp = (write_space == SPACE_REGS && map_axil_write_ok) ?
@@ -160,6 +164,7 @@ module slr_regs_axil
   logic   [             1:0] r_resp_q;
   logic                      read_table_q;
   logic   [TABLE_ADDR_W-1:0] read_table_addr_q;
+  logic                      read_decay_q;
 
   logic                      ar_take;
   space_e                    read_space;
@@ -170,14 +175,15 @@ module slr_regs_axil
 
   assign ar_take            = s_axil_arvalid && s_axil_arready;
   assign read_space         = space_of(s_axil_araddr[WORD_LSB+:WORD_W]);
-  assign read_table_start   = ar_take && read_space == SPACE_GAIN;
-  assign read_answer        = ar_take && read_space != SPACE_GAIN;
+  assign read_table_start   = ar_take && read_space != SPACE_REGS;
+  assign read_answer        = ar_take && read_space == SPACE_REGS;
 
   assign axil_map_read_word = s_axil_araddr[WORD_LSB+:REG_WORD_W];
 
   always_ff @(posedge clk) begin
     if (read_table_start) begin
       read_table_addr_q <= s_axil_araddr[WORD_LSB+:TABLE_ADDR_W];
+      read_decay_q      <= read_space == SPACE_DECAY;
     end
   end
 
@@ -185,21 +191,28 @@ module slr_regs_axil
   // Table port
   // --------------------------------------------------------------------------
 
-  // One access at a time. A read waiting with a write goes first, so a read
-  // and a write of one word taken together return the old word. The request
-  // drops for at least one cycle after each acknowledge.
-  logic table_req_q;
-  logic table_we_q;
-  logic table_stale_q;
-  logic table_ack;
-  logic table_issue;
-  logic table_read_ack;
-  logic table_write_ack;
+  // One access at a time, to either table. A read waiting with a write goes
+  // first, so a read and a write of one word taken together return the old
+  // word. The request drops for at least one cycle after each acknowledge.
+  logic                         table_req_q;
+  logic                         table_we_q;
+  logic                         table_decay_q;
+  logic                         table_stale_q;
+  logic                         table_ack;
+  logic                         table_swap;
+  logic       [AXIL_DATA_W-1:0] table_rdata;
+  logic                         table_issue;
+  logic                         table_read_ack;
+  logic                         table_write_ack;
+  table_req_t                   table_req;
 
-  assign table_ack       = gain_regs_table_rsp.ack && table_req_q;
-  assign table_read_ack  = table_ack && !table_we_q && !table_stale_q;
+  assign table_ack       = table_req_q &&
+                           (table_decay_q ? bottom_regs_table_rsp.ack : gain_regs_table_rsp.ack);
+  assign table_swap = table_decay_q ? map_axil_decay_swap : map_axil_gain_swap;
+  assign table_rdata = table_decay_q ? bottom_regs_table_rsp.rdata : gain_regs_table_rsp.rdata;
+  assign table_read_ack = table_ack && !table_we_q && !table_stale_q;
   assign table_write_ack = table_ack && table_we_q;
-  assign table_issue     = !table_req_q && (read_table_q || write_table_q);
+  assign table_issue = !table_req_q && (read_table_q || write_table_q);
 
   // A bank swap while a read is out may leave the reader on the bank that
   // has just become active. Its data is dropped and the read is issued again,
@@ -208,7 +221,7 @@ module slr_regs_axil
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       table_stale_q <= 1'b0;
-    end else if (table_ack || (map_axil_gain_swap && table_req_q && !table_we_q)) begin
+    end else if (table_ack || (table_swap && table_req_q && !table_we_q)) begin
       table_stale_q <= !table_ack;
     end
   end
@@ -223,9 +236,11 @@ module slr_regs_axil
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      table_we_q <= 1'b0;
+      table_we_q    <= 1'b0;
+      table_decay_q <= 1'b0;
     end else if (table_issue) begin
-      table_we_q <= !read_table_q;
+      table_we_q    <= !read_table_q;
+      table_decay_q <= read_table_q ? read_decay_q : aw_word_q[DECAY_BIT];
     end
   end
 
@@ -245,12 +260,20 @@ module slr_regs_axil
     end
   end
 
-  assign regs_gain_table_req.req = table_req_q;
-  assign regs_gain_table_req.we = table_we_q;
-  assign regs_gain_table_req.addr = table_we_q ? aw_word_q[TABLE_ADDR_W-1:0] : read_table_addr_q;
-  assign regs_gain_table_req.wdata = w_data_q;
+  assign table_req.req   = table_req_q;
+  assign table_req.we    = table_we_q;
+  assign table_req.addr  = table_we_q ? aw_word_q[TABLE_ADDR_W-1:0] : read_table_addr_q;
+  assign table_req.wdata = w_data_q;
 
-  assign axil_map_gain_written = table_write_ack;
+  always_comb begin
+    regs_gain_table_req       = table_req;
+    regs_gain_table_req.req   = table_req_q && !table_decay_q;
+    regs_bottom_table_req     = table_req;
+    regs_bottom_table_req.req = table_req_q && table_decay_q;
+  end
+
+  assign axil_map_gain_written  = table_write_ack && !table_decay_q;
+  assign axil_map_decay_written = table_write_ack && table_decay_q;
 
   // --------------------------------------------------------------------------
   // Write response
@@ -287,7 +310,7 @@ module slr_regs_axil
     end
   end
 
-  // Unmapped addresses and the decay window read 0 with SLVERR
+  // Unmapped addresses read 0 with SLVERR
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r_data_q <= '0;
@@ -296,7 +319,7 @@ module slr_regs_axil
       r_data_q <= (read_space == SPACE_REGS && map_axil_read_ok) ? map_axil_read_data : '0;
       r_resp_q <= (read_space == SPACE_REGS && map_axil_read_ok) ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
     end else if (table_read_ack) begin
-      r_data_q <= gain_regs_table_rsp.rdata;
+      r_data_q <= table_rdata;
       r_resp_q <= AXI_RESP_OKAY;
     end
   end

@@ -29,9 +29,12 @@ module slr_regs_map
 
     // Tables
     input  logic axil_map_gain_written,
+    input  logic axil_map_decay_written,
     output logic map_axil_commit_busy,
     output logic map_axil_gain_swap,
+    output logic map_axil_decay_swap,
     output logic regs_gain_table_bank,
+    output logic regs_bottom_table_bank,
 
     // Capture and packer
     output logic       regs_capture_enable,
@@ -43,8 +46,9 @@ module slr_regs_map
     input  logic       capture_regs_idle,
     input  logic       packer_map_busy,
 
-    // Processing settings
-    output proc_set_t regs_proc
+    // Processing settings and nav flush
+    output proc_set_t regs_proc,
+    output logic      regs_range_flush
 );
 
   // --------------------------------------------------------------------------
@@ -291,6 +295,7 @@ module slr_regs_map
   logic                         status_write;
 
   logic                         in_flight;
+  logic                         disabled_idle;
   logic                         idle_commit;
   logic                         commit_step1;
   logic                         commit_step2;
@@ -324,10 +329,11 @@ module slr_regs_map
   // --------------------------------------------------------------------------
 
   // While disabled and with no shot in flight, a pending commit takes both
-  // steps at once. The end-of-gate pulse counts as a shot in flight because
-  // the packer has not yet seen it.
+  // steps at once and the nav FIFO is emptied. The end-of-gate pulse counts
+  // as a shot in flight because the packer has not yet seen it.
   assign in_flight = !capture_regs_idle || packer_map_busy;
-  assign idle_commit = commit_busy_q && !enable_q && !in_flight;
+  assign disabled_idle = !enable_q && !in_flight;
+  assign idle_commit = commit_busy_q && disabled_idle;
   assign commit_step1 = commit_pending_q && (capture_regs_commit_step1 || idle_commit);
   assign commit_step2 = (commit_busy_q && !commit_pending_q && capture_regs_commit_step2) ||
                         idle_commit;
@@ -369,11 +375,6 @@ module slr_regs_map
   // Table banks
   // --------------------------------------------------------------------------
 
-  // No decay table exists until the bottom detector is built, so nothing
-  // sets its swap bit
-  logic decay_written;
-  assign decay_written = 1'b0;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gain_swap_q <= 1'b0;
@@ -388,7 +389,7 @@ module slr_regs_map
     if (!rst_n) begin
       decay_swap_q <= 1'b0;
       decay_bank_q <= 1'b0;
-    end else if (decay_written || commit_step2) begin
+    end else if (axil_map_decay_written || commit_step2) begin
       decay_swap_q <= !commit_step2;
       decay_bank_q <= decay_bank_q ^ (commit_step2 && decay_swap_q);
     end
@@ -689,11 +690,14 @@ module slr_regs_map
 
   assign map_axil_commit_busy        = commit_busy_q;
   assign map_axil_gain_swap          = commit_step2 && gain_swap_q;
+  assign map_axil_decay_swap         = commit_step2 && decay_swap_q;
   assign regs_gain_table_bank        = gain_bank_q;
+  assign regs_bottom_table_bank      = decay_bank_q;
   assign regs_capture_enable         = enable_q;
   assign regs_capture_commit_pending = commit_pending_q;
   assign regs_capture_place_sw       = sw_place_q;
   assign regs_capture_place_staged   = staged_place_q;
   assign regs_proc                   = active_proc_q;
+  assign regs_range_flush            = disabled_idle;
 
 endmodule

@@ -8,14 +8,18 @@ module slr_regs_packer
     input logic clk,
     input logic rst_n,
 
-    // Shot and surface
-    input logic         capture_regs_gate_end,
-    input shot_info_t   capture_regs_shot,
-    input logic         capture_regs_overrun,
-    input logic         accum_regs_valid,
-    input acc_result_t  accum_regs_result,
-    input logic         surf_regs_valid,
-    input surf_result_t surf_regs_result,
+    // Shot and results
+    input logic           capture_regs_gate_end,
+    input shot_info_t     capture_regs_shot,
+    input logic           capture_regs_overrun,
+    input logic           accum_regs_valid,
+    input acc_result_t    accum_regs_result,
+    input logic           surf_regs_valid,
+    input surf_result_t   surf_regs_result,
+    input logic           bottom_regs_valid,
+    input bottom_result_t bottom_regs_result,
+    input logic           range_regs_valid,
+    input range_result_t  range_regs_result,
 
     // Record stream
     output logic                m_rec_tvalid,
@@ -26,7 +30,9 @@ module slr_regs_packer
     // Status and counter events
     output logic packer_map_busy,
     output logic packer_counters_record,
-    output logic packer_counters_dropped
+    output logic packer_counters_dropped,
+    output logic packer_counters_nav_stale,
+    output logic packer_counters_saturated
 );
 
   // --------------------------------------------------------------------------
@@ -186,6 +192,58 @@ module slr_regs_packer
   end
 
   // --------------------------------------------------------------------------
+  // Bottom fields
+  // --------------------------------------------------------------------------
+
+  // SHALLOW describes the start of the search, so it stands without a bottom
+  typedef struct packed {
+    logic                    found;
+    logic                    edge_hit;
+    logic                    shallow;
+    logic [WATER_PATH_W-1:0] water_path;
+    logic [AMP_W-1:0]        amp;
+    logic [WIDTH_W-1:0]      width;
+    logic [CONF_W-1:0]       conf;
+  } bottom_fields_t;
+
+  bottom_fields_t bottom_q;
+  bottom_fields_t bottom_new;
+
+  always_comb begin
+    bottom_new         = '0;
+    bottom_new.shallow = bottom_regs_result.shallow;
+    if (bottom_regs_result.found) begin
+      bottom_new.found = 1'b1;
+      bottom_new.edge_hit = bottom_regs_result.edge_hit;
+      bottom_new.water_path = bottom_regs_result.water_path;
+      bottom_new.amp        = (|bottom_regs_result.amp[FILT_W-1:AMP_W]) ? '1 :
+                              bottom_regs_result.amp[AMP_W-1:0];
+      bottom_new.width = bottom_regs_result.width;
+      bottom_new.conf = bottom_regs_result.conf;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (capture_regs_gate_end || bottom_regs_valid) begin
+      bottom_q <= capture_regs_gate_end ? '0 : bottom_new;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Range fields
+  // --------------------------------------------------------------------------
+
+  // The depth and offset are taken as they come and zeroed at the record
+  // when the gate has no bottom
+  range_result_t range_q;
+
+  always_ff @(posedge clk) begin
+    if (capture_regs_gate_end || range_regs_valid) begin
+      range_q <= capture_regs_gate_end ? '0 : range_regs_result;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Lost records
   // --------------------------------------------------------------------------
 
@@ -220,25 +278,36 @@ module slr_regs_packer
   record_t record;
 
   always_comb begin
-    record                            = '0;
-    record.seq                        = shot_q.seq;
-    record.tod                        = shot_q.tod;
-    record.gen                        = shot_q.gen;
-    record.lost                       = lost_q;
-    record.k                          = shot_q.k;
-    record.count                      = acc_q.count;
-    record.surf_range                 = surf_q.range;
-    record.surf_amp                   = surf_q.amp;
-    record.surf_width                 = surf_q.width;
+    record            = '0;
+    record.seq        = shot_q.seq;
+    record.tod        = shot_q.tod;
+    record.gen        = shot_q.gen;
+    record.lost       = lost_q;
+    record.k          = shot_q.k;
+    record.count      = acc_q.count;
+    record.surf_range = surf_q.range;
+    record.surf_amp   = surf_q.amp;
+    record.surf_width = surf_q.width;
+    record.water_path = bottom_q.water_path;
+    record.bot_amp    = bottom_q.amp;
+    record.bot_width  = bottom_q.width;
+    record.conf       = bottom_q.conf;
+    if (bottom_q.found) begin
+      record.depth_mm = range_q.depth_mm;
+      record.horiz_mm = range_q.horiz_mm;
+    end
     record.flags[FLAG_NO_SURFACE]     = !surf_q.found;
     record.flags[FLAG_SURF_NIR]       = surf_q.nir;
     record.flags[FLAG_SURF_CLIPPED]   = surf_q.clipped;
     record.flags[FLAG_SURF_EDGE]      = surf_q.edge_hit;
-    record.flags[FLAG_NO_BOTTOM]      = 1'b1;
+    record.flags[FLAG_NO_BOTTOM]      = !bottom_q.found;
+    record.flags[FLAG_BOT_EDGE]       = bottom_q.edge_hit;
+    record.flags[FLAG_SHALLOW]        = bottom_q.shallow;
     record.flags[FLAG_T0_MISSING]     = shot_q.t0_missing;
     record.flags[FLAG_DEFERRED]       = shot_q.deferred;
     record.flags[FLAG_TRIG_SKEW]      = shot_q.trig_skew;
     record.flags[FLAG_SAMPLE_INVALID] = shot_q.sample_invalid;
+    record.flags[FLAG_NAV_STALE]      = range_q.nav_stale;
     record.flags[FLAG_SATURATED]      = acc_q.saturated;
     record.flags[FLAG_LOST]           = lost_q != '0;
     record.flags[FLAG_FINAL]          = acc_q.final_shot;
@@ -268,19 +337,22 @@ module slr_regs_packer
       .count    (queue_count)
   );
 
-  assign m_rec_tvalid            = !queue_empty;
-  assign m_rec_tlast             = 1'b1;
+  assign m_rec_tvalid              = !queue_empty;
+  assign m_rec_tlast               = 1'b1;
 
-  assign packer_counters_record  = record_push;
-  assign packer_counters_dropped = record_drop;
+  assign packer_counters_record    = record_push;
+  assign packer_counters_dropped   = record_drop;
+  assign packer_counters_nav_stale = record_push && record.flags[FLAG_NAV_STALE];
+  assign packer_counters_saturated = record_push && record.flags[FLAG_SATURATED];
 
   // --------------------------------------------------------------------------
   // Unused inputs
   // --------------------------------------------------------------------------
 
   // The accumulator gives the delay, fraction and shot count of the record.
-  // The lane bin and fraction serve the bottom search, which is not built
-  // yet. The queue depth is read only through full and empty.
+  // The lane bin and fraction and the bottom position serve the bottom
+  // search and the range unit only. The queue depth is read only through
+  // full and empty.
   logic unused_inputs;
   assign unused_inputs = &{
     1'b0,
@@ -291,6 +363,7 @@ module slr_regs_packer
     accum_regs_result.sum_record,
     surf_lane.bin,
     surf_lane.frac,
+    bottom_regs_result.pos,
     queue_count
   };
 

@@ -6,17 +6,19 @@ module slr_surf
   import slr_pkg::*;
   import slr_surf_pkg::*;
 (
-    input  logic         clk,
-    input  logic         rst_n,
+    input  logic                         clk,
+    input  logic                         rst_n,
     // Only the surface settings are read from the processing set
     /* verilator lint_off UNUSEDSIGNAL */
-    input  proc_set_t    regs_surf_settings,
+    input  proc_set_t                    regs_surf_settings,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         mfilt_surf_valid,
-    input  filt_beat_t   mfilt_surf_beat,
-    input  lane_desc_t   mfilt_surf_desc,
-    output logic         surf_regs_valid,
-    output surf_result_t surf_regs_result
+    input  logic                         mfilt_surf_valid,
+    input  filt_beat_t                   mfilt_surf_beat,
+    input  lane_desc_t                   mfilt_surf_desc,
+    output logic                         surf_regs_valid,
+    output surf_result_t                 surf_regs_result,
+    // Surface decision per lane for the bottom search
+    output surf_start_t  [NUM_LANES-1:0] surf_bottom_start
 );
 
   localparam logic [WINDOW_W-1:0] WINDOW_MAX = WINDOW_W'(SURF_WINDOW_MAX);
@@ -159,7 +161,8 @@ module slr_surf
         .surf_lane_clip_s5     (beat_q[THR_STAGES-1].clip[lane]),
         .surf_lane_threshold_s5(surf_lane_threshold_s5[lane]),
         .lane_fit_valid_s8     (lane_fit_valid_s8[lane]),
-        .lane_fit_peak_s8      (lane_fit_peak_s8[lane])
+        .lane_fit_peak_s8      (lane_fit_peak_s8[lane]),
+        .lane_bottom_start     (surf_bottom_start[lane])
     );
   end
 

@@ -6,17 +6,18 @@ module slr_surf_lane
   import slr_pkg::*;
   import slr_surf_pkg::*;
 (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  logic       [    WINDOW_W-1:0]             surf_lane_window,
-    input  logic                                      surf_lane_valid_s5,
-    input  logic                                      surf_lane_first_s5,
-    input  logic                                      surf_lane_last_s5,
-    input  logic       [BEAT_SAMPLES-1:0][FILT_W-1:0] surf_lane_sample_s5,
-    input  logic       [BEAT_SAMPLES-1:0]             surf_lane_clip_s5,
-    input  logic       [BEAT_SAMPLES-1:0][ THR_W-1:0] surf_lane_threshold_s5,
-    output logic                                      lane_fit_valid_s8,
-    output surf_peak_t                                lane_fit_peak_s8
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  logic        [    WINDOW_W-1:0]             surf_lane_window,
+    input  logic                                       surf_lane_valid_s5,
+    input  logic                                       surf_lane_first_s5,
+    input  logic                                       surf_lane_last_s5,
+    input  logic        [BEAT_SAMPLES-1:0][FILT_W-1:0] surf_lane_sample_s5,
+    input  logic        [BEAT_SAMPLES-1:0]             surf_lane_clip_s5,
+    input  logic        [BEAT_SAMPLES-1:0][ THR_W-1:0] surf_lane_threshold_s5,
+    output logic                                       lane_fit_valid_s8,
+    output surf_peak_t                                 lane_fit_peak_s8,
+    output surf_start_t                                lane_bottom_start
 );
 
   localparam int unsigned COMPARE_W = THR_W + 1;
@@ -84,6 +85,15 @@ module slr_surf_lane
   logic                                             take;
   logic                                             max_valid;
   logic                                             right_pending;
+
+  // Bottom start
+  logic                                             decide;
+  logic        [  GATE_BIN_W-1:0]                   decision_bin;
+  logic                                             decide_s7;
+  logic        [  GATE_BIN_W-1:0]                   decision_bin_s7;
+  logic                                             start_valid_s8;
+  logic        [  GATE_BIN_W-1:0]                   start_bin_s8;
+  logic        [  GATE_BIN_W-1:0]                   start_decision_s8;
 
   // --------------------------------------------------------------------------
   // Stage 6: threshold and pairwise compares
@@ -267,6 +277,52 @@ module slr_surf_lane
     if (valid_s7) begin
       last_sample_q <= signed'(sample_s7[BEAT_SAMPLES-1]);
     end
+  end
+
+  // --------------------------------------------------------------------------
+  // Bottom start, at the surface decision
+  // --------------------------------------------------------------------------
+
+  // The surface is decided with the beat that holds the window's last bin,
+  // or with the last beat when the window runs past the gate. The pulse
+  // carries the maximum after that beat.
+  always_comb begin
+    decide       = valid_s6 && (window_mask != '0) && (remain_next == '0 || last_s6);
+    decision_bin = {beat_index, SLOT_W'(0)};
+    for (int i = 0; i < BEAT_SAMPLES; i++) begin
+      if (window_mask[i]) begin
+        decision_bin = {beat_index, SLOT_W'(i)};
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decide_s7      <= 1'b0;
+      start_valid_s8 <= 1'b0;
+    end else begin
+      decide_s7      <= decide;
+      start_valid_s8 <= decide_s7;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (decide) begin
+      decision_bin_s7 <= decision_bin;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (decide_s7) begin
+      start_bin_s8      <= take ? {beat_s7, winner_slot_s7} : max_bin_q;
+      start_decision_s8 <= decision_bin_s7;
+    end
+  end
+
+  always_comb begin
+    lane_bottom_start.valid        = start_valid_s8;
+    lane_bottom_start.bin          = BIN_W'(start_bin_s8);
+    lane_bottom_start.decision_bin = BIN_W'(start_decision_s8);
   end
 
   // --------------------------------------------------------------------------

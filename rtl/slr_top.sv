@@ -67,43 +67,54 @@ module slr_top
   // Interconnect
   // --------------------------------------------------------------------------
 
-  logic         regs_capture_enable;
-  logic         regs_capture_commit_pending;
-  place_set_t   regs_capture_place_sw;
-  place_set_t   regs_capture_place_staged;
-  logic         capture_regs_commit_step1;
-  logic         capture_regs_commit_step2;
-  logic         capture_regs_idle;
-  track_t       range_capture_track;
+  logic                           regs_capture_enable;
+  logic                           regs_capture_commit_pending;
+  place_set_t                     regs_capture_place_sw;
+  place_set_t                     regs_capture_place_staged;
+  logic                           capture_regs_commit_step1;
+  logic                           capture_regs_commit_step2;
+  logic                           capture_regs_idle;
+  track_t                         range_capture_track;
 
-  logic         capture_accum_valid;
-  cap_beat_t    capture_accum_beat;
-  shot_desc_t   capture_accum_desc;
-  logic         capture_regs_gate_end;
-  shot_info_t   capture_regs_shot;
-  cap_events_t  capture_regs_events;
+  logic                           capture_accum_valid;
+  cap_beat_t                      capture_accum_beat;
+  shot_desc_t                     capture_accum_desc;
+  logic                           capture_regs_gate_end;
+  shot_info_t                     capture_regs_shot;
+  cap_events_t                    capture_regs_events;
 
-  logic         accum_gain_valid;
-  acc_beat_t    accum_gain_beat;
-  acc_desc_t    accum_gain_desc;
-  logic         accum_regs_valid;
-  acc_result_t  accum_regs_result;
+  logic                           accum_gain_valid;
+  acc_beat_t                      accum_gain_beat;
+  acc_desc_t                      accum_gain_desc;
+  logic                           accum_regs_valid;
+  acc_result_t                    accum_regs_result;
 
-  proc_set_t    regs_proc;
-  logic         regs_gain_table_bank;
-  table_req_t   regs_gain_table_req;
-  table_rsp_t   gain_regs_table_rsp;
+  proc_set_t                      regs_proc;
+  logic                           regs_gain_table_bank;
+  table_req_t                     regs_gain_table_req;
+  table_rsp_t                     gain_regs_table_rsp;
 
-  logic         gain_mfilt_valid;
-  lane_beat_t   gain_mfilt_beat;
-  lane_desc_t   gain_mfilt_desc;
+  logic                           gain_mfilt_valid;
+  lane_beat_t                     gain_mfilt_beat;
+  lane_desc_t                     gain_mfilt_desc;
 
-  logic         mfilt_surf_valid;
-  filt_beat_t   mfilt_surf_beat;
-  lane_desc_t   mfilt_surf_desc;
+  logic                           mfilt_surf_valid;
+  filt_beat_t                     mfilt_surf_beat;
+  lane_desc_t                     mfilt_surf_desc;
 
-  logic         surf_regs_valid;
-  surf_result_t surf_regs_result;
+  logic                           surf_regs_valid;
+  surf_result_t                   surf_regs_result;
+
+  surf_start_t    [NUM_LANES-1:0] surf_bottom_start;
+  logic                           regs_bottom_table_bank;
+  table_req_t                     regs_bottom_table_req;
+  table_rsp_t                     bottom_regs_table_rsp;
+  logic                           bottom_regs_valid;
+  bottom_result_t                 bottom_regs_result;
+
+  logic                           range_regs_valid;
+  range_result_t                  range_regs_result;
+  logic                           regs_range_flush;
 
   // --------------------------------------------------------------------------
   // Capture
@@ -153,12 +164,6 @@ module slr_top
       .accum_regs_result  (accum_regs_result)
   );
 
-  // No tracker result until the range unit is in place
-  assign range_capture_track = '0;
-
-  // Nav beats are taken and dropped until the range unit is in place
-  assign s_nav_tready = rst_sync_n;
-
   // --------------------------------------------------------------------------
   // Gain, filter, surface
   // --------------------------------------------------------------------------
@@ -198,7 +203,54 @@ module slr_top
       .mfilt_surf_beat   (mfilt_surf_beat),
       .mfilt_surf_desc   (mfilt_surf_desc),
       .surf_regs_valid   (surf_regs_valid),
-      .surf_regs_result  (surf_regs_result)
+      .surf_regs_result  (surf_regs_result),
+      .surf_bottom_start (surf_bottom_start)
+  );
+
+  // --------------------------------------------------------------------------
+  // Bottom
+  // --------------------------------------------------------------------------
+
+  slr_bottom u_bottom (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .regs_bottom_settings  (regs_proc),
+      .regs_bottom_table_bank(regs_bottom_table_bank),
+      .regs_bottom_table_req (regs_bottom_table_req),
+      .bottom_regs_table_rsp (bottom_regs_table_rsp),
+      .mfilt_bottom_valid    (mfilt_surf_valid),
+      .mfilt_bottom_beat     (mfilt_surf_beat),
+      .mfilt_bottom_desc     (mfilt_surf_desc),
+      .surf_bottom_start     (surf_bottom_start),
+      .surf_bottom_valid     (surf_regs_valid),
+      .surf_bottom_result    (surf_regs_result),
+      .bottom_regs_valid     (bottom_regs_valid),
+      .bottom_regs_result    (bottom_regs_result)
+  );
+
+  // --------------------------------------------------------------------------
+  // Nav, range, gate tracker
+  // --------------------------------------------------------------------------
+
+  slr_range u_range (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .regs_range_settings   (regs_proc),
+      .regs_range_flush      (regs_range_flush),
+      .s_nav_tvalid          (s_nav_tvalid),
+      .s_nav_tready          (s_nav_tready),
+      .s_nav_tdata           (s_nav_tdata),
+      .capture_range_gate_end(capture_regs_gate_end),
+      .capture_range_shot    (capture_regs_shot),
+      .accum_range_valid     (accum_regs_valid),
+      .accum_range_result    (accum_regs_result),
+      .surf_range_valid      (surf_regs_valid),
+      .surf_range_result     (surf_regs_result),
+      .bottom_range_valid    (bottom_regs_valid),
+      .bottom_range_result   (bottom_regs_result),
+      .range_regs_valid      (range_regs_valid),
+      .range_regs_result     (range_regs_result),
+      .range_capture_track   (range_capture_track)
   );
 
   // --------------------------------------------------------------------------
@@ -246,7 +298,15 @@ module slr_top
       .accum_regs_valid           (accum_regs_valid),
       .accum_regs_result          (accum_regs_result),
       .surf_regs_valid            (surf_regs_valid),
-      .surf_regs_result           (surf_regs_result)
+      .surf_regs_result           (surf_regs_result),
+      .regs_bottom_table_bank     (regs_bottom_table_bank),
+      .regs_bottom_table_req      (regs_bottom_table_req),
+      .bottom_regs_table_rsp      (bottom_regs_table_rsp),
+      .bottom_regs_valid          (bottom_regs_valid),
+      .bottom_regs_result         (bottom_regs_result),
+      .range_regs_valid           (range_regs_valid),
+      .range_regs_result          (range_regs_result),
+      .regs_range_flush           (regs_range_flush)
   );
 
 endmodule

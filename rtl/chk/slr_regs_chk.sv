@@ -39,7 +39,7 @@ module slr_regs_chk
     input logic [RECORD_W-1:0] m_rec_tdata,
     input logic                m_rec_tlast,
 
-    // Capture, surface and gain table
+    // Capture, results and tables
     input place_set_t  regs_capture_place_sw,
     input place_set_t  regs_capture_place_staged,
     input logic        regs_capture_commit_pending,
@@ -50,11 +50,16 @@ module slr_regs_chk
     /* verilator lint_off UNUSEDSIGNAL */
     input cap_events_t capture_regs_events,
     input table_rsp_t  gain_regs_table_rsp,
+    input table_rsp_t  bottom_regs_table_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic        surf_regs_valid,
+    input logic        bottom_regs_valid,
+    input logic        range_regs_valid,
     input proc_set_t   regs_proc,
     input logic        regs_gain_table_bank,
     input table_req_t  regs_gain_table_req,
+    input logic        regs_bottom_table_bank,
+    input table_req_t  regs_bottom_table_req,
 
     // Internal state
     input logic                                    map_counters_clear,
@@ -76,7 +81,7 @@ module slr_regs_chk
   localparam int unsigned SLOT_AGE_W = $clog2(SLOT_EDGES + 1);
 
   localparam int unsigned TABLE_BIT = AXIL_ADDR_W - 1;
-  localparam int unsigned DECAY_BIT = AXIL_ADDR_W - 2;
+  localparam int unsigned TABLES = 2;
 
   // --------------------------------------------------------------------------
   // Checker state
@@ -88,37 +93,40 @@ module slr_regs_chk
   logic aw_open_q;
   logic w_open_q;
   logic ar_open_q;
-  logic write_gain_q;
-  logic read_gain_q;
-  logic write_gain;
-  logic read_gain;
+  logic write_table_q;
+  logic read_table_q;
+  logic write_table;
+  logic read_table;
   logic slot_open_q;
   logic result_seen_q;
+  logic bottom_seen_q;
+  logic range_seen_q;
   logic step1_done_q;
   logic [SLOT_AGE_W-1:0] slot_age_q;
 
   assign aw_take = s_axil_awvalid && s_axil_awready;
   assign w_take = s_axil_wvalid && s_axil_wready;
   assign ar_take = s_axil_arvalid && s_axil_arready;
-  assign write_gain = aw_take ? s_axil_awaddr[TABLE_BIT] && !s_axil_awaddr[DECAY_BIT] :
-                                write_gain_q;
-  assign read_gain = s_axil_araddr[TABLE_BIT] && !s_axil_araddr[DECAY_BIT];
+  assign write_table = aw_take ? s_axil_awaddr[TABLE_BIT] : write_table_q;
+  assign read_table = s_axil_araddr[TABLE_BIT];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_open_q     <= 1'b0;
       w_open_q      <= 1'b0;
       ar_open_q     <= 1'b0;
-      write_gain_q  <= 1'b0;
-      read_gain_q   <= 1'b0;
+      write_table_q <= 1'b0;
+      read_table_q  <= 1'b0;
       slot_open_q   <= 1'b0;
       result_seen_q <= 1'b0;
+      bottom_seen_q <= 1'b0;
+      range_seen_q  <= 1'b0;
       step1_done_q  <= 1'b0;
       slot_age_q    <= '0;
     end else begin
       if (aw_take) begin
-        aw_open_q    <= 1'b1;
-        write_gain_q <= write_gain;
+        aw_open_q     <= 1'b1;
+        write_table_q <= write_table;
       end else if (s_axil_bvalid && s_axil_bready) begin
         aw_open_q <= 1'b0;
       end
@@ -128,14 +136,16 @@ module slr_regs_chk
         w_open_q <= 1'b0;
       end
       if (ar_take) begin
-        ar_open_q   <= 1'b1;
-        read_gain_q <= read_gain;
+        ar_open_q    <= 1'b1;
+        read_table_q <= read_table;
       end else if (s_axil_rvalid && s_axil_rready) begin
         ar_open_q <= 1'b0;
       end
       if (capture_regs_gate_end) begin
         slot_open_q   <= 1'b1;
         result_seen_q <= 1'b0;
+        bottom_seen_q <= 1'b0;
+        range_seen_q  <= 1'b0;
         slot_age_q    <= SLOT_AGE_W'(1);
       end else if (record_push || record_drop) begin
         slot_open_q <= 1'b0;
@@ -144,6 +154,12 @@ module slr_regs_chk
       end
       if (surf_regs_valid) begin
         result_seen_q <= 1'b1;
+      end
+      if (bottom_regs_valid) begin
+        bottom_seen_q <= 1'b1;
+      end
+      if (range_regs_valid) begin
+        range_seen_q <= 1'b1;
       end
       if (commit_step2) begin
         step1_done_q <= 1'b0;
@@ -245,19 +261,19 @@ module slr_regs_chk
   // A register write answers in the cycle after its later half
   a_b_register_timing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (aw_take || aw_open_q) && (w_take || w_open_q) && (aw_take || w_take) && !write_gain
+      (aw_take || aw_open_q) && (w_take || w_open_q) && (aw_take || w_take) && !write_table
       |=> s_axil_bvalid)
   else $error("slr_regs: register write not answered in the next cycle");
 
   a_r_register_timing :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_take && !read_gain |=> s_axil_rvalid)
+  assert property (@(posedge clk) disable iff (!rst_n) ar_take && !read_table |=> s_axil_rvalid)
   else $error("slr_regs: register read not answered in the next cycle");
 
   a_r_table_after_ack :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       s_axil_rvalid
-  ) && read_gain_q |-> $past(
-      gain_regs_table_rsp.ack
+  ) && read_table_q |-> $past(
+      gain_regs_table_rsp.ack || bottom_regs_table_rsp.ack
   ))
   else $error("slr_regs: table read answered before its acknowledge");
 
@@ -265,32 +281,46 @@ module slr_regs_chk
   // Table port
   // --------------------------------------------------------------------------
 
-  a_table_req_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      regs_gain_table_req.req && !gain_regs_table_rsp.ack |=>
-      regs_gain_table_req.req && $stable(
-      regs_gain_table_req.we
-  ) && $stable(
-      regs_gain_table_req.addr
-  ) && $stable(
-      regs_gain_table_req.wdata
-  ))
-  else $error("slr_regs: table request dropped or changed before its acknowledge");
+  table_req_t [TABLES-1:0] table_req;
+  logic       [TABLES-1:0] table_ack;
 
-  a_table_ack_with_req :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      gain_regs_table_rsp.ack |-> regs_gain_table_req.req)
-  else $error("slr_regs: table acknowledge without a request");
+  assign table_req = {regs_bottom_table_req, regs_gain_table_req};
+  assign table_ack = {bottom_regs_table_rsp.ack, gain_regs_table_rsp.ack};
 
-  a_table_req_gap :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      gain_regs_table_rsp.ack |=> !regs_gain_table_req.req)
-  else $error("slr_regs: table request not dropped after its acknowledge");
+  for (genvar table_index = 0; table_index < TABLES; table_index++) begin : g_table
+    a_table_req_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        table_req[table_index].req && !table_ack[table_index] |=>
+        table_req[table_index].req && $stable(
+        table_req[table_index].we
+    ) && $stable(
+        table_req[table_index].addr
+    ) && $stable(
+        table_req[table_index].wdata
+    ))
+    else
+      $error("slr_regs: table %0d request dropped or changed before its acknowledge", table_index);
 
-  a_table_write_idle_commit :
+    a_table_ack_with_req :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        table_ack[table_index] |-> table_req[table_index].req)
+    else $error("slr_regs: table %0d acknowledge without a request", table_index);
+
+    a_table_req_gap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        table_ack[table_index] |=> !table_req[table_index].req)
+    else $error("slr_regs: table %0d request not dropped after its acknowledge", table_index);
+
+    a_table_write_idle_commit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        table_req[table_index].req && table_req[table_index].we |-> !commit_busy)
+    else $error("slr_regs: table %0d written during a commit", table_index);
+  end
+
+  a_table_one_access :
   assert property (@(posedge clk) disable iff (!rst_n)
-      regs_gain_table_req.req && regs_gain_table_req.we |-> !commit_busy)
-  else $error("slr_regs: table write during a commit");
+      !(regs_gain_table_req.req && regs_bottom_table_req.req))
+  else $error("slr_regs: both tables requested at once");
 
   // --------------------------------------------------------------------------
   // Record slot and output queue
@@ -330,6 +360,24 @@ module slr_regs_chk
   a_result_before_slot :
   assert property (@(posedge clk) disable iff (!rst_n) record_push || record_drop |-> result_seen_q)
   else $error("slr_regs: record slot reached before the surface result");
+
+  a_bottom_in_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bottom_regs_valid |-> slot_open_q && !bottom_seen_q && !(record_push || record_drop))
+  else $error("slr_regs: bottom result outside its record slot");
+
+  a_bottom_before_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) record_push || record_drop |-> bottom_seen_q)
+  else $error("slr_regs: record slot reached before the bottom result");
+
+  a_range_in_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      range_regs_valid |-> slot_open_q && !range_seen_q && !(record_push || record_drop))
+  else $error("slr_regs: range result outside its record slot");
+
+  a_range_before_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) record_push || record_drop |-> range_seen_q)
+  else $error("slr_regs: record slot reached before the range result");
 
   a_record_last :
   assert property (@(posedge clk) disable iff (!rst_n) m_rec_tvalid |-> m_rec_tlast)
@@ -389,6 +437,8 @@ module slr_regs_chk
       regs_proc
   ) && $stable(
       regs_gain_table_bank
+  ) && $stable(
+      regs_bottom_table_bank
   ))
   else $error("slr_regs: active copy or bank changed outside commit step 2");
 
