@@ -788,15 +788,3 @@ No nav beat with the shot's tag       Latest beam sine used                     
 Accumulator sum at its limit          Sum held                                    SATURATED
 COMMIT while busy                     Ignored                                     STATUS.COMMIT_ERR
 ===================================== =========================================== =====================
-
-10 Implementation Status
-========================
-
-The capture unit, the accumulator, the gain unit with its gain table, the
-matched filter, the surface detector, the register port with the commit, and
-the record packer with its output queue are built. The bottom detector
-(section 5.5), the range unit with the nav stream and the gate tracker
-(sections 5.6, 5.7 and 7) and the decay table are not yet built. Until they
-are, the bottom, water path, depth and offset fields are 0 with NO_BOTTOM
-set, NAV_STALE is never set, nav beats are taken and dropped, no tracker
-value exists, and the decay-table window answers SLVERR.

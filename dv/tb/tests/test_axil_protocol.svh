@@ -147,11 +147,10 @@ task automatic test_axil_protocol();
   axil_write(gain_words[0], 32'h1111_1111, 4'b1110, RESP_SLVERR, 0, 0, 0, 1'b1);
   check_status(status_word(1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 0), "after partial table writes");
 
-  // The decay table is not built and answers SLVERR
-  axil_write(REG_DECAY_TABLE, 32'h1234_5678, '1, RESP_SLVERR, 0, 0, 0, 1'b1);
-  axil_write(REG_DECAY_TABLE + 13'h7FC, 32'h1234_5678, '1, RESP_SLVERR, 0, 0, 0, 1'b1);
-  axil_read(REG_DECAY_TABLE, data, RESP_SLVERR, 0, 1'b1);
-  check_status(status_word(1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 0), "after decay-table writes");
+  // Partial decay-table writes are refused like gain-table ones
+  axil_write(REG_DECAY_TABLE, 32'h1234_5678, 4'b0111, RESP_SLVERR, 0, 0, 0, 1'b1);
+  axil_write(REG_DECAY_TABLE + 13'h7FC, 32'h1234_5678, 4'b1000, RESP_SLVERR, 0, 0, 0, 1'b1);
+  check_status(status_word(1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 0), "after partial decay-table writes");
 
   // Inactive bank 1 takes the first set
   foreach (gain_words[i]) axil_write(gain_words[i], gain_first[i], '1, RESP_OKAY, 0, 0, 0, 1'b1);
@@ -241,5 +240,22 @@ task automatic test_axil_protocol();
     end
   end
   check_read(REG_SEQ_NEXT, '0, "SEQ_NEXT with no trigger");
-  check_status(status_word(1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 4), "at the end");
+  check_status(status_word(1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 4), "after the counters");
+
+  // --------------------------------------------------------------------------
+  // Decay table
+  // --------------------------------------------------------------------------
+  // Writes go to the inactive bank 1 and set DECAY_PENDING (STATUS bit 7). A
+  // commit while disabled swaps the decay bank (bit 6) and leaves the gain
+  // table where it is.
+  axil_write(REG_DECAY_TABLE, 32'hCAFE_0123, '1, RESP_OKAY, 0, 0, 0, 1'b1);
+  axil_write(REG_DECAY_TABLE + 13'h7FC, 32'h8000_FFFF, '1, RESP_OKAY, 0, 0, 0, 1'b1);
+  check_read(REG_DECAY_TABLE, 32'hCAFE_0123, "decay word 0 in bank 1", '1, RESP_OKAY, 1'b1);
+  check_read(REG_DECAY_TABLE + 13'h7FC, 32'h8000_FFFF, "decay word 511 in bank 1", '1,
+             RESP_OKAY, 1'b1);
+  check_status(status_word(1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 4) | 32'h80, "after decay-table writes");
+  since = cycle + 1;
+  axil_write(REG_CTRL, CTRL_COMMIT, '1, RESP_OKAY);
+  wait_commit_done(since, "decay-only commit while disabled");
+  check_status(status_word(1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 5) | 32'h40, "after the decay-only commit");
 endtask
