@@ -34,6 +34,8 @@ case.txt       Settings of the run, one ``key value`` pair per line
 stim.hex       Sample bus, triggers and T0 stream per cycle (memory image)
 axil.txt       Register operations in issue order
 expect.txt     Expected records in queue order
+nav.txt        Nav beats with their expected handshake cycles, when the case
+               has any
 truth.txt      Float64 truth per shot, for accuracy cases only
 ============== ==============================================================
 
@@ -96,6 +98,24 @@ Each line is ``DUE RECORD``: the cycle *T* in which the record is due
 64 hex digits. Dropped records are not listed. A record that enters the
 queue but is lost there at a reset carries a third word, ``lost``, and is
 never transferred.
+
+2.5 nav.txt
+-----------
+
+Each line is one nav beat, ``FIRST DATA TAKEN``: the first cycle in which
+the beat is offered in decimal, the 64-bit ``s_nav_tdata`` in 16 hex digits,
+and the cycle of the handshake that the model expects in decimal. Beats are
+listed in the order they are sent. The testbench drives ``s_nav_tvalid`` high
+with the beat's data from cycle ``FIRST`` on, or from the cycle after the
+previous beat's handshake when that is later, and holds both until
+``s_nav_tready`` is high. A handshake in any cycle other than ``TAKEN`` fails
+the run, as does a beat still waiting at the end of the case. While
+``rst_n`` is low no beat is offered.
+
+The generator takes each beat's tag from the sequence number of a counted
+trigger, as the navigation computer does from ``shot_seq_number``
+(interface specification, section 2.2). A case without nav.txt offers no
+beats, so each of its records is flagged NAV_STALE.
 
 3 Test Plan
 ===========

@@ -2,12 +2,14 @@
 # casefile.py : case folder writer and reader
 # ==============================================================================
 """Writer and reader of the case folders of the verification plan, section 2
-(case.txt, stim.hex, axil.txt, expect.txt).
+(case.txt, stim.hex, axil.txt, expect.txt and, with nav beats, nav.txt).
 
 Every written file starts with a header naming gen_cases.py. The text files
 use ``#`` comment lines and stim.hex uses ``//``, which ``$readmemh`` skips.
 The numbers of axil.txt are all hex, the cycle included. A record lost in
 the output queue at a reset stays in expect.txt with a third word, ``lost``.
+nav.txt lists each nav beat as its first offered cycle (decimal), its data
+(16 hex digits) and the handshake cycle that the model expects (decimal).
 
     case, expected = read_case("dv/tests/cases/smoke_small")
     errors = compare(Model(case).run(), expected)
@@ -134,6 +136,41 @@ def write_case(case, result, folder):
         lines.append(f"{slot} {record:064x}" + (f" {LOST_AT_RESET_MARK}" if lost else ""))
     (folder / "expect.txt").write_text("\n".join(lines) + "\n")
 
+    write_nav(result, folder / "nav.txt")
+
+
+def write_nav(result, path):
+    """nav.txt when the case has nav beats. Every beat must be taken."""
+    path = Path(path)
+    if path.exists():
+        path.unlink()
+    if not result.nav:
+        return
+    lines = [f"# {HEADER}",
+             "# FIRST DATA TAKEN: first cycle offered and handshake cycle in decimal,"
+             " 64-bit beat in hex"]
+    for first, data, taken in result.nav:
+        if taken is None:
+            raise ValueError(f"nav beat {data:016x} offered from {first} is never taken")
+        lines.append(f"{first} {data:016x} {taken}")
+    path.write_text("\n".join(lines) + "\n")
+
+
+def read_nav(path):
+    """[(first, data, taken)] from nav.txt, or [] when the file is absent."""
+    path = Path(path)
+    if not path.exists():
+        return []
+    beats = []
+    for words in text_lines(path):
+        if len(words) != 3:
+            raise ValueError(f"{path}: bad line {' '.join(words)}")
+        first, data, taken = int(words[0]), int(words[1], 16), int(words[2])
+        if data >> 64 or taken < first:
+            raise ValueError(f"{path}: bad beat {' '.join(words)}")
+        beats.append((first, data, taken))
+    return beats
+
 
 def listed(result):
     """(slot, record, lost at a reset) of every record that entered the queue."""
@@ -184,7 +221,9 @@ def read_case(folder):
                                  int(extra, 16), int(resp, 16)))
     records = [(int(words[0]), int(words[1], 16), words[2:] == [LOST_AT_RESET_MARK])
                for words in text_lines(folder / "expect.txt")]
-    return case, {"records": records, "ops": expected_ops}
+    nav = read_nav(folder / "nav.txt")
+    case.nav = [(first, data) for first, data, _ in nav]
+    return case, {"records": records, "ops": expected_ops, "nav": nav}
 
 
 def compare(result, expected):
@@ -202,4 +241,10 @@ def compare(result, expected):
             errors.append(f"{where}: response {op.resp}, file {resp}")
         if kind == "R" and (op.expect & op.mask != data & mask or op.mask != mask):
             errors.append(f"{where}: data {op.expect:08x}/{op.mask:08x}, file {data:08x}/{mask:08x}")
+    nav = expected.get("nav", [])
+    if len(result.nav) != len(nav):
+        errors.append(f"{len(result.nav)} nav beats in the model, {len(nav)} in the file")
+    for index, (mine, theirs) in enumerate(zip(result.nav, nav)):
+        if mine != theirs:
+            errors.append(f"nav beat {index}: model {mine}, file {theirs}")
     return errors

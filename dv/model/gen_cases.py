@@ -25,12 +25,13 @@ from pathlib import Path
 
 import numpy as np
 
+import calibration
 import casefile
 import dsp
 import regs
 from regs import FIGURES
 from slr_model import FLAG, Model, unpack_record
-from stimulus import Scenario, Wave
+from stimulus import NavPlan, Scenario, Wave, nav_word
 
 ROOT = Path(__file__).resolve().parents[2]
 CASES = ROOT / "dv" / "tests" / "cases"
@@ -49,30 +50,35 @@ def template(amplitude, sigma, lobe=0.0):
     return [int(c) & 0xFFF for c in coefficients]
 
 
-def gain_table(seed, low=4096, high=12288):
+def gain_table(seed, low=4096, high=12288, ripple=600, jitter=40):
     rng = np.random.default_rng(seed)
     index = np.arange(regs.TABLE_ENTRIES)
     ramp = low + (high - low) * index / (regs.TABLE_ENTRIES - 1)
-    ripple = 600 * np.sin(index / 9.0 + rng.uniform(0, 6)) + rng.integers(-40, 41, index.size)
-    return np.clip(np.rint(ramp + ripple), 0, 0xFFFF).astype(np.int64)
+    wobble = ripple * np.sin(index / 9.0 + rng.uniform(0, 6))
+    wobble = wobble + rng.integers(-jitter, jitter + 1, index.size)
+    return np.clip(np.rint(ramp + wobble), 0, 0xFFFF).astype(np.int64)
 
 
 def profile(build, changes=None):
     """Settings of a case as {offset: value}, in the order they are written."""
     figures = regs.FIGURES[build]
     values = {}
+    # BOT_FACTOR keeps the filtered noise of a whole gate below the bottom
+    # threshold: a noise-only gate needs about 2,900 (large) and 7,800 (small)
     if build == "large":
         values[regs.CH_ENABLE] = 0xFF
         weights = [2, 2, 2, 2, 2, 2, 3, 4]
         combine, nir_gain, step = 2, 6144, 3
         filt = 7 | 5 << 8
         factor = 6000 | 46000 << 16
+        bottom_factor = 4500
     else:
         values[regs.CH_ENABLE] = 0x3
         weights = [3, 2]
         combine, nir_gain, step = 1, 5120, 2
         filt = 7 | 6 << 8
         factor = 14000 | 30000 << 16
+        bottom_factor = 11000
     values.update({
         regs.SHOTS: 1,
         regs.T0_WINDOW: 0 | 16 << 16,
@@ -93,9 +99,11 @@ def profile(build, changes=None):
         regs.SURF_FACTOR: factor,
         regs.SURF_WINDOW: 16,
         regs.LANE_OFFSET: 128 | ((128 - 40) & 0xFFFF) << 16,
-        regs.BOT_BLANK: 20,
-        regs.BOT_FACTOR: 900,
-        regs.SHALLOW_LIMIT: 24,
+        regs.BOT_BLANK: 24,
+        regs.BOT_FACTOR: bottom_factor,
+        regs.BOT_WIDTH: 3 | 63 << 8,
+        regs.SHALLOW_LIMIT: 3,
+        regs.DECAY_STEP: 3,
     })
     green = template(400, 2.5)
     nir = template(600, 1.8, lobe=40)
@@ -111,6 +119,26 @@ def entries_for(values, build):
     figures = regs.FIGURES[build]
     used = dsp.table_entries_used(values[regs.GAIN_STEP], figures.gate)
     return min(int(used[-1]) + 9, regs.TABLE_ENTRIES)
+
+
+def decay_entries_for(values, build):
+    used = dsp.table_entries_used(values[regs.DECAY_STEP], regs.FIGURES[build].gate)
+    return int(used[-1]) + 1
+
+
+def surface_decay(values, table, build, waves=None, positions=None, margin=0.05):
+    """Decay table of the waves' surface tail and volume backscatter."""
+    gate = regs.FIGURES[build].gate
+    if waves is None:
+        waves = [Wave(), Wave(nir_shift=0.4), Wave(nir=0.0)]
+    if positions is None:
+        positions = [0.1 * gate, 0.45 * gate, 0.8 * gate]
+    ratio = calibration.envelope(values, table, build, waves, positions)
+    return calibration.entries(ratio, values[regs.DECAY_STEP], margin)
+
+
+def nav_seed(scn):
+    return zlib.crc32((scn.case.name + " nav").encode())
 
 
 def register_checks(scn):
@@ -129,21 +157,31 @@ def register_checks(scn):
     scn.write(regs.CTRL, regs.CTRL_ENABLE, strobe=0x0, resp=okay)
     scn.read(regs.CTRL)
     scn.write(regs.GAIN_TABLE + 4, 0x11112222, strobe=0x7, resp=error)
-    scn.read(regs.DECAY_TABLE + 8, resp=error)
-    scn.write(regs.DECAY_TABLE, 0x10001000, resp=error)
+    scn.write(regs.DECAY_TABLE + 4, 0x11112222, strobe=0xB, resp=error)
+    scn.read(regs.DECAY_TABLE + 8, resp=okay)
+    scn.write(regs.DECAY_TABLE, 0x10001000, resp=okay)
+    scn.read(regs.DECAY_TABLE, resp=okay)
     scn.read(regs.STATUS)
 
 
-def setup(scn, values, table, commit_while_disabled=True, entries=None):
-    """Load the gain table, write the settings, commit and enable. Returns a
-    cycle from which triggers may follow."""
+def setup(scn, values, table, commit_while_disabled=True, entries=None, decay=None):
+    """Load the gain and decay tables, write the settings, commit and enable.
+    The decay table is the surface tail's unless given. Nav beats follow
+    every counted trigger unless the scenario has its own. Returns a cycle
+    from which triggers may follow."""
     build = scn.case.build
+    if scn.nav is None:
+        scn.nav = NavPlan(nav_seed(scn))
+    if decay is None:
+        decay = surface_decay(values, table, build)
     scn.read(regs.ID)
     scn.read(regs.BUILD)
     scn.read(regs.GATE_DELAY)
     scn.read(regs.STATUS)
     scn.load_gain(table, entries or entries_for(values, build))
     scn.read(regs.GAIN_TABLE + 4)
+    scn.load_decay(decay, decay_entries_for(values, build))
+    scn.read(regs.DECAY_TABLE + 4)
     scn.read(regs.STATUS)
     scn.settings(values)
     scn.read(regs.GATE_DELAY)
@@ -168,7 +206,7 @@ def run(scn):
 
 def complete(scn, checks):
     """Final counter reads after the last slot, then the expected values."""
-    result = run(scn)
+    result = scn.settle(keep=False)
     slots = [s.slot for s in result.shots if s.slot is not None]
     scn.next_op = max([scn.next_op] + [slot + 40 for slot in slots])
     scn.read_counters()
@@ -177,7 +215,19 @@ def complete(scn, checks):
     for shot in result.shots:
         shot.wave = scn.waves.get(shot.trigger)
     checks(result)
+    plan = scn.nav
+    if plan is not None and not (plan.missing or plan.offered or plan.extra):
+        require_nav_in_time(result)
     return scn, result
+
+
+def require_nav_in_time(result):
+    """Every beat of a regular nav stream is taken when first offered and
+    every record matches its beat."""
+    waited = [(first, taken) for first, _, taken in result.nav if taken != first]
+    require(not waited, f"nav beats held back: {waited[:4]}")
+    stale = [shot.seq for _, _, shot in result.records if shot.flags & FLAG["NAV_STALE"]]
+    require(not stale, f"records flagged NAV_STALE: {stale}")
 
 
 # ------------------------------------------------------------------------------
@@ -259,8 +309,11 @@ def case_pulses_in_air(build, name, seed):
     large = build == "large"
     scn = Scenario(name, build, 40000, seed)
     delay = 7200 if large else 6200
-    # Tracking on: no tracker value exists yet, so GATE_DELAY places every gate
-    values = profile(build, {regs.GATE_DELAY: delay, regs.TRACK_CTRL: 6 << 8 | 1})
+    # Tracking on with TRACK_STEP 0: the tracker returns each record's own
+    # delay, so GATE_DELAY places every gate and each binding waits for the
+    # tracker result of the shot before
+    values = profile(build, {regs.GATE_DELAY: delay, regs.TRACK_CTRL: 6 << 8 | 1,
+                             regs.TRACK_STEP: 0})
     start = setup(scn, values, gain_table(seed))
     gate = scn.figures.gate
     waves = [
@@ -578,9 +631,11 @@ def case_reset_mid(build, name, seed):
     delay = 7200 if large else 6200
     values = profile(build, {regs.GATE_DELAY: delay})
     step_entries = entries_for(values, build)
-    # Bank 1 with one table, then bank 0 with another: bank 0 is active
-    # before the reset and keeps its contents through it
+    # Bank 1 with one pair of tables, then bank 0 with another: bank 0 is
+    # active before the reset and keeps its contents through it
     scn.load_gain(gain_table(seed), step_entries)
+    scn.load_decay(surface_decay(values, gain_table(seed), build, margin=0.5),
+                   decay_entries_for(values, build))
     scn.write(regs.CTRL, regs.CTRL_COMMIT)
     scn.skip(40)
     scn.read(regs.STATUS)
@@ -1202,6 +1257,417 @@ def case_accum_disable(build, name, seed):
     return complete(scn, checks)
 
 
+# ------------------------------------------------------------------------------
+# Bottom, range, nav and tracker checks (sections 5.5 to 5.7, 7)
+# ------------------------------------------------------------------------------
+SAMPLE_MM = 299792458000.0 / (2 * 1.536e9)
+WATER_PATH_LIMIT = (1 << 18) - 1
+
+
+def bottom_profile(build, changes=None):
+    """Profile with a finer decay table, for returns with a bottom."""
+    values = profile(build, {regs.DECAY_STEP: 2})
+    values.update(changes or {})
+    return values
+
+
+def smooth_gain(seed):
+    return gain_table(seed, ripple=0, jitter=0)
+
+
+def water_depth_mm(water_path, sine, group_index):
+    """Float64 depth of a fixed-point water path (section 5.6)."""
+    n = group_index / 16384
+    path = water_path / 256 * SAMPLE_MM / n
+    sin_water = abs(sine) / 32768 / n
+    return path * math.sqrt(1.0 - sin_water ** 2), math.copysign(path * sin_water, sine)
+
+
+def require_bottom(shot, depth, tolerance=1.0, lane=None):
+    """A bottom at depth bins below the surface, with its depth and offset."""
+    fields = unpack_record(shot.record)
+    flags = fields["FLAGS"]
+    where = f"seq {shot.seq}"
+    require(not flags & FLAG["NO_BOTTOM"], f"{where}: no bottom")
+    require(not flags & FLAG["SHALLOW"], f"{where}: SHALLOW")
+    found = fields["WATER_PATH"] / 256.0
+    if depth * 256 >= WATER_PATH_LIMIT:
+        require(fields["WATER_PATH"] == WATER_PATH_LIMIT, f"{where}: water path held")
+    else:
+        require(abs(found - depth) < tolerance, f"{where}: water path {found:.2f}, depth {depth}")
+    if lane is not None:
+        require(shot.bottom.start_lane == lane, f"{where}: start lane {shot.bottom.start_lane}")
+    depth_mm, horiz_mm = water_depth_mm(fields["WATER_PATH"], shot.nav.sine,
+                                        shot.active[regs.GROUP_INDEX])
+    horiz = fields["HORIZ_MM"] - (1 << 16) if fields["HORIZ_MM"] & 0x8000 else fields["HORIZ_MM"]
+    depth_mm = min(depth_mm, 65535.0)
+    horiz_mm = max(-32767.0, min(32767.0, horiz_mm))
+    require(abs(fields["DEPTH_MM"] - depth_mm) <= 2.0, f"{where}: depth {fields['DEPTH_MM']} mm")
+    require(abs(horiz - horiz_mm) <= 2.0, f"{where}: offset {horiz} mm")
+
+
+def stale_flags(result):
+    return [shot.seq for _, _, shot in result.records if shot.flags & FLAG["NAV_STALE"]]
+
+
+def counter_read(result, name):
+    return read_value(result, regs.COUNTER_BASE + 4 * regs.COUNTERS.index(name),
+                      max(slot for slot, _, _ in result.records)).expect
+
+
+# ------------------------------------------------------------------------------
+# bottom_basic: clear bottoms at several depths (DR-9)
+# ------------------------------------------------------------------------------
+def case_bottom_basic(build, name, seed):
+    large = build == "large"
+    scn = Scenario(name, build, 60000, seed)
+    gate = scn.figures.gate
+    values = bottom_profile(build)
+    table = smooth_gain(seed)
+    # Green surface with clear water, and an NIR surface over a green surface
+    # too weak for the green lane, whose first crossing is then the bottom
+    green_water = Wave(nir=0.0, volume=40.0, decay=30.0)
+    weak_green = Wave(green=6.0, nir=800.0, volume=4.0, decay=30.0)
+    # The water path is Q10.8, so 1,300 bins is held at 2^18 - 1
+    depths = [40.0, 75.0, 150.0, 320.0, 600.0, 1000.0, 1300.0] if large else [40.0, 75.0, 150.0,
+                                                                               320.0, 700.0]
+    # Under the weak green surface the start amplitude is small, so the
+    # table is matched to the green surface's water alone
+    decay = surface_decay(values, table, build, waves=[green_water],
+                          positions=[60.0, 0.25 * gate])
+    start = setup(scn, values, table, decay=decay)
+    plan = []
+    cycle = start
+    for family, water, amplitude in (("green", green_water, 130.0), ("nir", weak_green, 170.0)):
+        for depth in depths:
+            surface = float(scn.rng.uniform(50, min(0.3 * gate, gate - depth - 60)))
+            wave = dataclasses.replace(water, surface=surface, bottom=depth, bottom_amp=amplitude)
+            scn.trigger(cycle, wave)
+            plan.append((cycle, family, depth))
+            cycle += 1000
+
+    def checks(result):
+        require_one_record_per_trigger(result)
+        shots = result.shots
+        by_trigger = {shot.trigger: shot for shot in shots}
+        merged_bottom = 0
+        for at, family, depth in plan:
+            shot = by_trigger[at]
+            require_bottom(shot, depth, lane=family)
+            green = shot.lanes["green"]
+            if family == "nir" and green.found and green.start > shot.wave.surface + depth - 12:
+                merged_bottom += 1
+        # DR-9: the green lane's surface is the bottom, yet the NIR start finds it
+        require(merged_bottom >= 2, f"green surface at the bottom in {merged_bottom} shots")
+    return complete(scn, checks)
+
+
+# ------------------------------------------------------------------------------
+# shallow: merged bottoms and turbid water (DR-14, DR-1)
+# ------------------------------------------------------------------------------
+def case_shallow(build, name, seed):
+    scn = Scenario(name, build, 90000, seed)
+    gate = scn.figures.gate
+    values = bottom_profile(build)
+    table = smooth_gain(seed)
+    turbid = Wave(nir=800.0, volume=250.0, decay=40.0)
+    positions = [60.0, 0.3 * gate]
+    described = surface_decay(values, table, build, waves=[turbid], positions=positions)
+    start = setup(scn, values, table, decay=described)
+    decay_entries = decay_entries_for(values, build)
+
+    def surface():
+        return float(scn.rng.uniform(50, 0.35 * gate))
+
+    # Table that describes the water: the backscatter leaves no residual, a
+    # resolved bottom is found, a bottom inside the blanking is SHALLOW
+    resolved = [dataclasses.replace(turbid, bottom=depth, bottom_amp=160.0)
+                for depth in (70.0, 110.0, 200.0)]
+    merged = [dataclasses.replace(turbid, bottom=depth, bottom_amp=320.0)
+              for depth in (11.0, 15.0)]
+    cycle = start
+    phase_one = []
+    for wave in resolved + merged:
+        scn.trigger(cycle, dataclasses.replace(wave, surface=surface()))
+        phase_one.append(cycle)
+        cycle += 1000
+    # A table of the surface tail alone leaves the backscatter as residual
+    scn.next_op = cycle
+    before_swap = scn.read(regs.STATUS)
+    tail_only = surface_decay(values, table, build, waves=[Wave(nir=800.0)], positions=positions)
+    scn.load_decay(tail_only, decay_entries)
+    scn.read(regs.STATUS)
+    scn.write(regs.CTRL, regs.CTRL_ENABLE | regs.CTRL_COMMIT)
+    cycle = scn.next_op + 100
+    phase_two = []
+    for wave in resolved[:2]:
+        scn.trigger(cycle, dataclasses.replace(wave, surface=surface()))
+        phase_two.append(cycle)
+        cycle += 1000
+    # A settings-only commit keeps the decay bank
+    scn.next_op = cycle
+    after_swap = scn.read(regs.STATUS)
+    scn.write(regs.BOT_CONF_MIN, 2)
+    scn.write(regs.CTRL, regs.CTRL_ENABLE | regs.CTRL_COMMIT)
+    cycle = scn.next_op + 100
+    scn.trigger(cycle, dataclasses.replace(resolved[1], surface=surface()))
+    phase_two.append(cycle)
+    scn.next_op = cycle + 1500
+    after_settings = scn.read(regs.STATUS)
+
+    def checks(result):
+        require_one_record_per_trigger(result)
+        by_trigger = {shot.trigger: shot for shot in result.shots}
+        for at, wave in zip(phase_one, resolved + merged):
+            shot = by_trigger[at]
+            if wave in resolved:
+                require_bottom(shot, wave.bottom)
+                require(shot.bottom.merged <= 3, f"seq {shot.seq}: merged {shot.bottom.merged}")
+            else:
+                require(shot.flags & FLAG["SHALLOW"], f"seq {shot.seq}: SHALLOW")
+                require(shot.bottom.merged > 3, f"seq {shot.seq}: merged {shot.bottom.merged}")
+        for at in phase_two:
+            shot = by_trigger[at]
+            require(shot.flags & FLAG["SHALLOW"], f"seq {shot.seq}: backscatter left SHALLOW")
+            require(shot.bottom.merged > 8, f"seq {shot.seq}: merged {shot.bottom.merged}")
+        status = [op.expect for op in (before_swap, after_swap, after_settings)]
+        banks = [word & regs.STATUS_DECAY_BANK for word in status]
+        require(banks[1] != banks[0] and banks[2] == banks[1], f"decay banks {banks}")
+        require(not any(word & regs.STATUS_DECAY_PENDING for word in status), "decay pending")
+        last = by_trigger[phase_two[-1]]
+        require(last.marked and last.active[regs.BOT_CONF_MIN] == 2, "settings-only commit")
+    return complete(scn, checks)
+
+
+# ------------------------------------------------------------------------------
+# nav_in_air: beam sines with three shots in air (DR-2)
+# ------------------------------------------------------------------------------
+def case_nav_in_air(build, name, seed):
+    large = build == "large"
+    scn = Scenario(name, build, 40000, seed)
+    gate = scn.figures.gate
+    delay = 7200 if large else 6200
+    values = bottom_profile(build, {regs.GATE_DELAY: delay})
+    table = smooth_gain(seed)
+    water = Wave(volume=30.0, decay=30.0, bottom_amp=160.0)
+    decay = surface_decay(values, table, build, waves=[water], positions=[60.0, 0.3 * gate])
+    count = 12
+    missing, late, last_moment = 4, 7, 9
+    scn.nav = NavPlan(nav_seed(scn), phase=float(scn.rng.uniform(0, 2 * math.pi)),
+                      missing=(missing,),
+                      offered={late: lambda shot, cycle: shot.last + 2,
+                               last_moment: lambda shot, cycle: shot.last + 1})
+    start = setup(scn, values, table, decay=decay)
+    depths = {}
+    for index in range(count):
+        depth = float(scn.rng.uniform(40, 0.5 * gate))
+        wave = dataclasses.replace(water, surface=float(scn.rng.uniform(50, 0.35 * gate)),
+                                   bottom=depth)
+        scn.trigger(start + 768 * index, wave)
+        depths[index] = depth
+
+    def checks(result):
+        require_one_record_per_trigger(result)
+        shots = result.shots
+        plan = scn.nav
+        in_air = max(sum(1 for other in shots if other.trigger <= shot.trigger <= other.last)
+                     for shot in shots)
+        require(in_air >= 3, f"{in_air} shots in air")
+        require(stale_flags(result) == [missing, late], f"NAV_STALE on {stale_flags(result)}")
+        require(counter_read(result, "NAV_STALE") == 2, "CNT_NAV_STALE")
+        sines = [plan.sine_of(index) for index in range(count)]
+        require(len(set(sines)) == count, "a different sine on every shot")
+        for index, shot in enumerate(shots):
+            require_bottom(shot, depths[index])
+            if index in (missing, late):
+                require(shot.nav.sine == sines[index - 1], f"seq {index}: latest sine")
+            else:
+                require(shot.nav.sine == sines[index], f"seq {index}: own sine")
+        # The late beat reaches the FIFO after its shot's match and is dropped
+        # by the next shot's
+        require([b & 0xFFFF for b in shots[late + 1].nav.dropped] == [late], "late beat dropped")
+        beats = {data & 0xFFFF: taken for _, data, taken in result.nav}
+        require(beats[late] == shots[late].last + 2, "late beat one cycle after E + 1")
+        require(beats[last_moment] == shots[last_moment].last + 1, "beat taken in E + 1")
+        # DR-2: beats of later shots are taken before a gate opens
+        ahead = [shot.seq for shot in shots[:-2]
+                 if beats.get(shot.seq + 1, 1 << 40) < shot.first // 4]
+        require(len(ahead) >= 4, f"later beats ahead of the gate: {ahead}")
+    return complete(scn, checks)
+
+
+# ------------------------------------------------------------------------------
+# nav_disable: uncounted triggers and the FIFO flush (DR-10)
+# ------------------------------------------------------------------------------
+def case_nav_disable(build, name, seed):
+    scn = Scenario(name, build, 40000, seed)
+    gate = scn.figures.gate
+    values = bottom_profile(build)
+    table = smooth_gain(seed)
+    water = Wave(volume=30.0, decay=30.0, bottom_amp=160.0)
+    decay = surface_decay(values, table, build, waves=[water], positions=[60.0, 0.3 * gate])
+    bogus = [-30000, 29000]
+    window = {}
+
+    def ran_ahead(result):
+        # A nav computer that counts triggers itself: tags 3 and 4 for the
+        # triggers while disabled, one taken with shot 2 in flight, one while idle
+        shot = result.shots[2]
+        idle = shot.slot + 1
+        enabled = window["enable"]
+        return [(shot.trigger + 240, nav_word(3, bogus[0], 0x0BAD0003)),
+                ((idle + enabled) // 2, nav_word(4, bogus[1], 0x0BAD0004))]
+
+    scn.nav = NavPlan(nav_seed(scn), extra=ran_ahead)
+    start = setup(scn, values, table, decay=decay)
+
+    def wave():
+        return dataclasses.replace(water, surface=float(scn.rng.uniform(50, 0.35 * gate)),
+                                   bottom=float(scn.rng.uniform(60, 0.5 * gate)))
+
+    cycle = start
+    for _ in range(3):
+        scn.trigger(cycle, wave())
+        cycle += 1000
+    scn.next_op = cycle - 1000 + 20
+    scn.write(regs.CTRL, 0)
+    disabled_triggers = [cycle - 1000 + 150, cycle + 600]
+    for at in disabled_triggers:
+        scn.trigger(at, wave())
+    scn.next_op = cycle + 900
+    scn.read(regs.SEQ_NEXT)
+    scn.read(regs.STATUS)
+    scn.write(regs.CTRL, regs.CTRL_ENABLE)
+    window["enable"] = scn.next_op - 4 + 1
+    cycle = scn.next_op + 100
+    for _ in range(2):
+        scn.trigger(cycle, wave())
+        cycle += 1000
+
+    def checks(result):
+        require_one_record_per_trigger(result)
+        shots = result.shots
+        require([shot.seq for shot in shots] == list(range(5)), "triggers while disabled")
+        require(read_value(result, regs.SEQ_NEXT).expect == 3, "SEQ_NEXT while disabled")
+        require(counter_read(result, "TRIGGERS") == 5, "CNT_TRIGGERS")
+        require(not stale_flags(result), f"NAV_STALE on {stale_flags(result)}")
+        plan = scn.nav
+        for index, shot in enumerate(shots):
+            require(shot.nav.sine == plan.sine_of(index), f"seq {index}: own sine")
+            require(shot.nav.sine not in bogus, f"seq {index}: a ran-ahead beat")
+            require_bottom(shot, shot.wave.bottom)
+        flushes = result.events["nav_flush"]
+        taken = {data >> 32: cycle for _, data, cycle in result.nav if data >> 32 in
+                 (0x0BAD0003, 0x0BAD0004)}
+        require(len(taken) == 2, "ran-ahead beats taken")
+        require(taken[0x0BAD0003] < shots[2].last and
+                any(shots[2].slot < edge < taken[0x0BAD0004] for edge in flushes),
+                "one ran-ahead beat waits for the flush, one is taken while idle")
+    return complete(scn, checks)
+
+
+# ------------------------------------------------------------------------------
+# tracker: a surface step followed by the gate tracker (DR-4)
+# ------------------------------------------------------------------------------
+TRACK_TARGET_BIN = 300
+TRACK_STEP_SAMPLES = 100
+TRACK_JUMP = 420
+
+
+def tracker_expected(shot, previous_final):
+    """Bound delay of a k = 0 shot from the FINAL record before it: that
+    record's own delay (section 5.4) plus its limited surface error."""
+    active = previous_final.active
+    single = previous_final.shots == 1
+    delay = previous_final.placed_delay if single else previous_final.bound_delay
+    target = active[regs.TRACK_TARGET]
+    step = active[regs.TRACK_STEP]
+    error = max(-step, min(step, (reported(previous_final).position - target) // 256))
+    value = max(0, min(0xFFFF, delay + error))
+    return max(shot.copy.delay_min, min(shot.copy.delay_max, value))
+
+
+def case_tracker(build, name, seed, shots_per_record):
+    large = build == "large"
+    scn = Scenario(name, build, 60000 + 4000 * shots_per_record, seed)
+    delay = 7200 if large else 6200
+    values = profile(build, {
+        regs.SHOTS: shots_per_record,
+        regs.GATE_DELAY: delay,
+        regs.TRACK_CTRL: 2 << 8 | 1,
+        regs.TRACK_TARGET: TRACK_TARGET_BIN * 256,
+        regs.TRACK_STEP: TRACK_STEP_SAMPLES,
+    })
+    start = setup(scn, values, gain_table(seed))
+    span = 96 if shots_per_record > 1 else None
+    # Records: two on target, seven after the step, two without a surface,
+    # then two placed from GATE_DELAY again
+    plan = ["on"] * 2 + ["step"] * 7 + ["miss"] * 2 + ["step"] * 2
+    on_target = delay + TRACK_TARGET_BIN + 0.3
+    cycle = start
+    for kind in plan:
+        for k in range(shots_per_record):
+            at = cycle + int(scn.rng.integers(0, 20))
+            if kind == "miss":
+                wave = Wave(kind="empty") if span is None else Wave(kind="noise", span=(0, 64))
+            else:
+                target = on_target + (TRACK_JUMP if kind == "step" else 0)
+                wave = Wave(range=target, span_half=span)
+            scn.trigger(at, wave)
+            cycle += 768
+
+    def checks(result):
+        require_one_record_per_trigger(result)
+        shots = result.shots
+        finals = [shot for shot in shots if shot.k == shot.shots - 1]
+        require(len(finals) == len(plan), "records")
+        in_air = max(sum(1 for other in shots if other.trigger <= shot.trigger <= other.last)
+                     for shot in shots)
+        require(in_air >= 3, f"{in_air} shots in air")
+        step = TRACK_STEP_SAMPLES
+        delays = []
+        for index, (kind, final) in enumerate(zip(plan, finals)):
+            first = shots[index * shots_per_record]
+            sequence = shots[index * shots_per_record:(index + 1) * shots_per_record]
+            require(all(s.bound_delay == first.bound_delay for s in sequence), "one delay a sequence")
+            delays.append(first.bound_delay)
+            require(bool(reported(final).found) == (kind != "miss"), f"seq {final.seq}: surface")
+            if index == 0:
+                continue
+            previous = finals[index - 1]
+            require(first.binding >= previous.last + 100, f"seq {first.seq}: bound before the update")
+            if plan[index - 1] == "miss" and (index < 2 or plan[index - 2] == "miss"):
+                # Second miss in a row: the value is dropped
+                require(first.delay_source == "GATE_DELAY" and first.bound_delay == delay,
+                        f"seq {first.seq}: GATE_DELAY after TRACK_HOLD misses")
+            elif plan[index - 1] == "miss":
+                require(first.delay_source == "tracker" and first.bound_delay == delays[-2],
+                        f"seq {first.seq}: value held after one miss")
+            else:
+                require(first.delay_source == "tracker", f"seq {first.seq}: tracker source")
+                require(first.bound_delay == tracker_expected(first, previous),
+                        f"seq {first.seq}: delay {first.bound_delay}")
+        # Limited steps, no overshoot: after the step the delay rises by at
+        # most TRACK_STEP a record and settles on the new surface
+        rises = [delays[index] - delays[index - 1] for index in range(3, 10)]
+        require(all(0 <= rise <= step for rise in rises), f"rises {rises}")
+        require(rises[0] == step and rises[-1] <= 1, f"rises {rises}")
+        settled = delay + TRACK_JUMP
+        require(all(d <= settled + 1 for d in delays), f"overshoot {delays}")
+        for final in finals[7:9]:
+            bin_ = reported(final).position / 256.0
+            require(abs(bin_ - TRACK_TARGET_BIN) < 2.0, f"seq {final.seq}: surface at {bin_:.2f}")
+    return complete(scn, checks)
+
+
+def case_tracker_n1(build, name, seed):
+    return case_tracker(build, name, seed, 1)
+
+
+def case_tracker_n4(build, name, seed):
+    return case_tracker(build, name, seed, 4)
+
+
 CASE_TABLE = {
     "smoke": case_smoke,
     "pulses_in_air": case_pulses_in_air,
@@ -1219,6 +1685,12 @@ CASE_TABLE = {
     "accum_n64": case_accum_max,
     "accum_deferred": case_accum_deferred,
     "accum_disable": case_accum_disable,
+    "nav_in_air": case_nav_in_air,
+    "nav_disable": case_nav_disable,
+    "bottom_basic": case_bottom_basic,
+    "shallow": case_shallow,
+    "tracker_n1": case_tracker_n1,
+    "tracker_n4": case_tracker_n4,
 }
 
 # Cases made for one build only

@@ -7,9 +7,9 @@ Each reading is one constant, so that a change of the specification changes
 one line. The section named in each comment is the one that leaves it open.
 """
 
-# Section 7 and 10: the nav stream is taken and dropped while the range unit
-# is not built. No shot is matched, but no record is flagged NAV_STALE either,
-# because the matching belongs to the unit that is not built.
+# Model(range_unit=False) leaves out the bottom detector and range unit, for
+# comparison with the block before they were built. Its nav beats are taken
+# and dropped: no shot is matched and no record is flagged NAV_STALE.
 NAV_STALE_WHILE_UNBUILT = False
 
 # Section 8.4: a shot is in flight from the cycle after its trigger to its
@@ -45,8 +45,8 @@ GAPS_UNMAPPED = True
 # see it held and then gone. Records dropped at a full queue are not listed.
 LOST_AT_RESET_MARK = "lost"
 
-# Section 10: the decay-table window answers SLVERR to reads and writes. The
-# read data is not checked.
+# Without the range unit the decay-table window answers SLVERR to reads and
+# writes, and the read data is not checked.
 DECAY_READ_DATA_CHECKED = False
 
 # Section 8.4: a setting write is refused when the commit is still waiting for

@@ -24,6 +24,14 @@ edge c + len + 1, so cycles c to c + len + 1 take nothing and the ports work
 again from cycle c + len + 2 (specification, section 3). Records pass through
 the accumulator of section 5.1. ``Model(case, accumulate=False)`` makes every
 record a single-shot record instead, for comparison only.
+
+The model includes the bottom search, the range and depth, the nav tag FIFO,
+the gate tracker and the decay table (sections 4.3, 5.5 to 5.7, 7).
+``Model(case, range_unit=False)`` leaves them out (no bottom, no NAV_STALE,
+no tracker value and a decay-table window that answers SLVERR), for
+comparison only. The nav beats of a case are offered in order, each from its
+first cycle until its handshake, and ``Result.nav`` gives the handshake cycle
+of each.
 """
 
 import argparse
@@ -34,8 +42,10 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+import bottom
 import capture
 import dsp
+import ranging
 import readings
 import regs
 from regs import FIGURES, Settings
@@ -44,6 +54,7 @@ OUTPUT_QUEUE = 16
 RECORD_LATENCY = 128
 OVERRUN_LEAD = 8
 LOST_LIMIT = 15
+NAV_FLUSH_MARGIN = 4
 
 FLAG_NAMES = [
     "NO_SURFACE", "SURF_NIR", "SURF_CLIPPED", "SURF_EDGE", "NO_BOTTOM",
@@ -97,6 +108,7 @@ class Case:
     resets: list = field(default_factory=list)
     stalls: list = field(default_factory=list)
     tready_random: tuple = None
+    nav: list = field(default_factory=list)
 
     @classmethod
     def blank(cls, name, build, cycles, tod_base=0, idle=0):
@@ -146,6 +158,10 @@ class Shot:
     lost: int = 0
     record: int = None
     fate: str = "pending"
+    delay_source: str = None
+    bottom: object = None
+    nav: object = None
+    depth: object = None
 
     def describe(self, lanes=False):
         lines = [
@@ -182,6 +198,12 @@ class Shot:
                     peak = info[name].peak if info[name].found else int(np.argmax(y))
                     low = max(0, peak - 6)
                     lines.append(f"  {name} y[{low}:{low + 13}]={y[low:low + 13].tolist()}")
+        if self.bottom is not None:
+            lines.append(self.bottom.describe())
+        if self.nav is not None:
+            lines.append(f"  nav tag={self.nav.tag} sine={self.nav.sine}"
+                         f" dropped={len(self.nav.dropped)}{' STALE' if self.nav.stale else ''}"
+                         f" delay source={self.delay_source}")
         if self.record is not None:
             names = [n for n in FLAG_NAMES if self.flags & FLAG[n]]
             lines.append(f"  record T={self.slot} lost={self.lost} flags={'|'.join(names)}")
@@ -198,6 +220,7 @@ class Result:
     counters: list
     warnings: list
     events: dict
+    nav: list = field(default_factory=list)
 
 
 def unpack_record(value):
@@ -218,10 +241,11 @@ def pack_record(fields):
 # Model
 # ------------------------------------------------------------------------------
 class Model:
-    def __init__(self, case, accumulate=True):
+    def __init__(self, case, accumulate=True, range_unit=True):
         self.case = case
         self.figures = FIGURES[case.build]
         self.accumulate = accumulate
+        self.range_unit = range_unit
         figures = self.figures
         cycles = case.cycles
 
@@ -244,6 +268,9 @@ class Model:
 
         self.gain_banks = np.zeros((2, regs.TABLE_ENTRIES), dtype=np.int64)
         self.gain_known = np.zeros((2, regs.TABLE_ENTRIES), dtype=bool)
+        self.decay_banks = np.zeros((2, regs.TABLE_ENTRIES), dtype=np.int64)
+        self.decay_known = np.zeros((2, regs.TABLE_ENTRIES), dtype=bool)
+        self.nav_stream = ranging.NavStream(case.nav)
 
         self.records = []
         self.shots = []
@@ -252,6 +279,7 @@ class Model:
         self.events = {
             "counter": [], "step1": [], "step2": [], "commit": [], "idle_commit": [],
             "seq": [], "enable": [], "boundary": [], "swap": [], "reset": [],
+            "nav_taken": [], "nav_flush": [],
         }
         self.effects = {}
         self.clear_state()
@@ -272,6 +300,13 @@ class Model:
         self.commit_error = False
         self.gain_bank = 0
         self.gain_pending = False
+        self.decay_bank = 0
+        self.decay_pending = False
+        self.nav = ranging.NavMatcher()
+        self.tracker = ranging.Tracker()
+        self.match_at = {}
+        self.unplaced = []
+        self.flushing = True
         self.counters = [0] * len(regs.COUNTERS)
         self.seq = 0
         self.last_shot = None
@@ -345,6 +380,8 @@ class Model:
 
             if self.search is not None and self.search.decide == cycle:
                 self.decide(self.search, cycle, forced=False)
+            if self.unplaced:
+                self.place_due(cycle)
 
             shot = self.gate_open_at.pop(cycle, None)
             if shot is not None:
@@ -359,6 +396,9 @@ class Model:
                 self.queue.popleft().fate = f"transferred at {cycle}"
             self.held_previous = held
 
+            if self.range_unit:
+                self.nav_cycle(cycle)
+
             if self.commit_pending and not self.enable and not self.in_flight(cycle):
                 self.idle_commit(cycle)
 
@@ -366,8 +406,11 @@ class Model:
             if shot.fate == "pending":
                 self.warn(case.cycles, f"shot seq={shot.seq} not finished at the end of the case")
         self.check_races(case.ops)
+        if self.range_unit:
+            self.check_nav_races()
         return Result(self.records, case.ops, self.shots, self.overruns,
-                      list(self.counters), self.warnings, self.events)
+                      list(self.counters), self.warnings, self.events,
+                      self.nav_beats())
 
     def in_flight(self, cycle):
         self.flight = [s for s in self.flight if s.slot is None or s.slot + readings.IN_FLIGHT_AFTER_SLOT >= cycle]
@@ -442,7 +485,36 @@ class Model:
             shot.t0_sample = 4 * shot.trigger + shot.copy.t0_nominal
             shot.t0_fraction = 0
             self.count("T0_MISSING", cycle)
-        self.place(shot)
+        if self.range_unit:
+            self.unplaced.append(shot)
+            self.place_due(cycle)
+        else:
+            self.place(shot)
+
+    def binding_cycle(self, shot):
+        previous = shot.previous
+        binding = shot.decision
+        if previous is not None:
+            binding = max(binding, previous.binding)
+            if shot.copy.tracking and shot.k == 0:
+                binding = max(binding, previous.last + capture.TRACKER_LATENCY)
+        return binding
+
+    def place_due(self, cycle):
+        """Place decided shots in order once their binding cycle B is reached.
+
+        With tracking, B can lie after the T0 decision, and the delay takes the
+        tracker value held in cycle B (section 4.3).
+        """
+        while self.unplaced:
+            shot = self.unplaced[0]
+            previous = shot.previous
+            if previous is not None and previous.last is None:
+                raise ModelError(f"shot seq={shot.seq} decided before seq={previous.seq} was placed")
+            if self.binding_cycle(shot) > cycle:
+                return
+            self.unplaced.pop(0)
+            self.place(shot)
 
     def place(self, shot):
         copy = shot.copy
@@ -453,8 +525,13 @@ class Model:
             if copy.tracking and shot.k == 0:
                 binding = max(binding, previous.last + capture.TRACKER_LATENCY)
         shot.binding = binding
-        if shot.k == 0:
-            # No tracker value exists while the tracker is not built (section 10)
+        if shot.k == 0 and self.range_unit:
+            source = self.tracker.source(copy.tracking, copy.gate_delay)
+            tracked = copy.tracking and self.tracker.value is not None
+            shot.delay_source = "tracker" if tracked else "GATE_DELAY"
+            shot.bound_delay = capture.clamp(source, copy.delay_min, copy.delay_max)
+        elif shot.k == 0:
+            # No tracker value exists without the range unit
             shot.bound_delay = capture.clamp(copy.gate_delay, copy.delay_min, copy.delay_max)
         else:
             shot.bound_delay = previous.bound_delay
@@ -472,6 +549,8 @@ class Model:
             raise ModelError(f"two gates meet at cycle {open_cycle}")
         self.gate_open_at[open_cycle] = shot
         self.slot_at[shot.slot] = shot
+        if self.range_unit:
+            self.match_at[shot.last + ranging.MATCH_LAG] = shot
         self.events["boundary"].append(shot.slot)
 
     # --------------------------------------------------------------------------
@@ -515,6 +594,11 @@ class Model:
         shot.streamed = streamed
         shot.lanes = dsp.process(streamed.samples, streamed.clip, streamed.noise,
                                  streamed.count, active, figures, table)
+        if self.range_unit:
+            self.search_bottom(shot, active, table)
+            if shot.k == shot.shots - 1:
+                self.schedule(shot.last + capture.TRACKER_LATENCY,
+                              lambda c, s=shot: self.track(s))
 
     # --------------------------------------------------------------------------
     # Record slot and output queue (sections 4.5, 6)
@@ -546,6 +630,8 @@ class Model:
         green = lanes["green"]
         reported = nir if nir.found else green
         flags = FLAG["NO_BOTTOM"]
+        if self.range_unit:
+            flags = self.range_flags(shot)
         if not reported.found:
             flags |= FLAG["NO_SURFACE"]
         if nir.found:
@@ -562,7 +648,7 @@ class Model:
             flags |= FLAG["TRIG_SKEW"]
         if shot.invalid:
             flags |= FLAG["SAMPLE_INVALID"]
-        if readings.NAV_STALE_WHILE_UNBUILT:
+        if readings.NAV_STALE_WHILE_UNBUILT and not self.range_unit:
             flags |= FLAG["NAV_STALE"]
         if shot.streamed.saturated:
             flags |= FLAG["SATURATED"]
@@ -577,17 +663,103 @@ class Model:
             "SEQ": shot.seq, "TOD": shot.tod, "FLAGS": flags, "GEN": shot.gen,
             "LOST": min(shot.lost, LOST_LIMIT), "K": shot.k, "COUNT": streamed.count,
         }
-        single = shot.shots == 1 and readings.N1_IS_SINGLE_SHOT
-        if streamed.final and not single:
-            delay, fraction = shot.bound_delay, streamed.fraction
-        else:
-            delay, fraction = shot.placed_delay, shot.t0_fraction
+        delay, fraction = self.record_delay(shot)
         if reported.found:
             surf_range = 256 * delay + reported.position + fraction
             fields["SURF_RANGE"] = min(max(surf_range, 0), dsp.LIMIT_24)
             fields["SURF_AMP"] = min(reported.amplitude, dsp.AMP_LIMIT)
             fields["SURF_WIDTH"] = reported.width
+        if self.range_unit:
+            fields.update(self.range_fields(shot))
         return pack_record(fields)
+
+    def record_delay(self, shot):
+        """Delay and T0 fraction of the record (section 5.4)."""
+        streamed = shot.streamed
+        single = shot.shots == 1 and readings.N1_IS_SINGLE_SHOT
+        if streamed.final and not single:
+            return shot.bound_delay, streamed.fraction
+        return shot.placed_delay, shot.t0_fraction
+
+    # --------------------------------------------------------------------------
+    # Bottom, range and tracker (sections 5.5 to 5.7)
+    # --------------------------------------------------------------------------
+    def search_bottom(self, shot, active, table):
+        lanes = shot.lanes
+        gain = dsp.gain_curve(table, active.gain_step, self.figures.gate)
+        settings = bottom.BottomSettings.from_copy(active.copy)
+        green, nir = lanes["green"], lanes["nir"]
+        if green.found or nir.found:
+            used = dsp.table_entries_used(settings.decay_step, self.figures.gate)
+            if not self.decay_known[self.decay_bank, used].all():
+                raise ModelError(f"shot seq={shot.seq} reads decay-table entries never written"
+                                 f" (bank {self.decay_bank})")
+        decay = self.decay_banks[self.decay_bank].copy()
+        shot.bottom = bottom.search(lanes["green_y"], gain, lanes["lane_noise"][0], settings,
+                                    decay, green, nir)
+
+    def range_flags(self, shot):
+        if shot.nav is None:
+            raise ModelError(f"shot seq={shot.seq} reaches its slot without a nav match")
+        result = shot.bottom
+        flags = 0 if result.found else FLAG["NO_BOTTOM"]
+        if result.found and result.edge:
+            flags |= FLAG["BOT_EDGE"]
+        if result.shallow:
+            flags |= FLAG["SHALLOW"]
+        if shot.nav.stale:
+            flags |= FLAG["NAV_STALE"]
+        return flags
+
+    def range_fields(self, shot):
+        result = shot.bottom
+        fields = result.fields()
+        if result.found:
+            group_index = shot.active[regs.GROUP_INDEX]
+            shot.depth = ranging.depth_detail(result.water_path, shot.nav.sine, group_index)
+            fields["DEPTH_MM"] = shot.depth.depth_mm
+            fields["HORIZ_MM"] = shot.depth.horiz_mm & 0xFFFF
+        return fields
+
+    def track(self, shot):
+        if shot.lanes is None:
+            return
+        active = shot.active
+        reported = shot.lanes["nir"] if shot.lanes["nir"].found else shot.lanes["green"]
+        delay, _ = self.record_delay(shot)
+        self.tracker.final_record(
+            reported.found, reported.position, delay,
+            active[regs.TRACK_TARGET] & 0xFFFFF,
+            active[regs.TRACK_STEP] & 0xFFFF,
+            active[regs.TRACK_CTRL] >> 8 & 0xFF)
+
+    def nav_cycle(self, cycle):
+        tvalid, data = self.nav_stream.offer(cycle)
+        shot = self.match_at.pop(cycle, None)
+        flush = not self.enable and not self.in_flight(cycle)
+        if flush != self.flushing:
+            self.events["nav_flush"].append(cycle)
+            self.flushing = flush
+        taken, match = self.nav.step(tvalid, data, None if shot is None else shot.seq, flush)
+        if taken:
+            self.nav_stream.accept(cycle)
+            self.events["nav_taken"].append(cycle)
+        if match is not None:
+            shot.nav = match
+
+    def nav_beats(self):
+        """(first cycle, data, handshake cycle or None) of every beat, in order."""
+        beats = [(first, data, taken) for first, taken, data in self.nav_stream.taken]
+        beats += [(first, data, None) for first, data in self.nav_stream.pending]
+        return beats
+
+    def check_nav_races(self):
+        """A beat taken next to a change of the flush condition can go either way."""
+        margin = NAV_FLUSH_MARGIN
+        edges = self.events["nav_flush"]
+        for taken in self.events["nav_taken"]:
+            if any(abs(taken - edge) <= margin for edge in edges):
+                self.warn(taken, "nav beat taken next to a change of the FIFO flush condition")
 
     # --------------------------------------------------------------------------
     # Commit (section 8.4)
@@ -604,6 +776,10 @@ class Model:
         if self.gain_pending:
             self.gain_bank ^= 1
             self.gain_pending = False
+            self.events["swap"].append(cycle)
+        if self.decay_pending:
+            self.decay_bank ^= 1
+            self.decay_pending = False
             self.events["swap"].append(cycle)
         self.commit_busy = False
         self.events["step2"].append(cycle)
@@ -640,6 +816,8 @@ class Model:
                 | int(idle) * regs.STATUS_IDLE
                 | self.gain_bank << 4
                 | int(self.gain_pending) << 5
+                | self.decay_bank << 6
+                | int(self.decay_pending) << 7
                 | self.active_generation << 8
                 | self.generation << 12)
 
@@ -666,6 +844,13 @@ class Model:
                 bank = self.gain_bank ^ 1
                 entries = self.gain_banks[bank, 2 * detail:2 * detail + 2]
                 known = self.gain_known[bank, 2 * detail:2 * detail + 2]
+                data = int(entries[0]) | int(entries[1]) << 16
+                mask = (0xFFFF if known[0] else 0) | (0xFFFF0000 if known[1] else 0)
+                data &= mask
+            elif kind == "decay" and self.range_unit:
+                bank = self.decay_bank ^ 1
+                entries = self.decay_banks[bank, 2 * detail:2 * detail + 2]
+                known = self.decay_known[bank, 2 * detail:2 * detail + 2]
                 data = int(entries[0]) | int(entries[1]) << 16
                 mask = (0xFFFF if known[0] else 0) | (0xFFFF0000 if known[1] else 0)
                 data &= mask
@@ -710,6 +895,19 @@ class Model:
                 self.gain_known[bank, 2 * word:2 * word + 2] = True
                 self.gain_pending = True
             self.schedule(cycle + 1, write_table)
+        elif kind == "decay" and self.range_unit:
+            if op.strobe != 0xF or self.commit_busy:
+                op.resp = regs.SLVERR
+                return
+            op.resp = regs.OKAY
+
+            def write_decay(c, word=detail, d=op.data):
+                bank = self.decay_bank ^ 1
+                self.decay_banks[bank, 2 * word] = d & 0xFFFF
+                self.decay_banks[bank, 2 * word + 1] = d >> 16 & 0xFFFF
+                self.decay_known[bank, 2 * word:2 * word + 2] = True
+                self.decay_pending = True
+            self.schedule(cycle + 1, write_decay)
         else:
             op.resp = regs.SLVERR
 
@@ -785,7 +983,7 @@ class Model:
             if kind == "setting" and op.kind == "W":
                 if near(events["step1"], x) or in_windows(x):
                     self.warn(x, f"{where} meets commit step 1")
-            if kind == "gain":
+            if kind == "gain" or (kind == "decay" and self.range_unit):
                 if near(events["step2"], x, margin, margin + 8) or in_windows(x):
                     self.warn(x, f"{where} meets commit step 2")
 
@@ -801,12 +999,14 @@ def main():
     parser.add_argument("--trace", action="store_true", help="print the per-shot trace")
     parser.add_argument("--shot", type=int, action="append", help="only this sequence number")
     parser.add_argument("--lanes", action="store_true", help="print filter output around peaks")
+    parser.add_argument("--no-range-unit", action="store_true",
+                        help="leave out the bottom, range, nav and tracker units")
     args = parser.parse_args()
 
     started = time.time()
     case, expected = casefile.read_case(args.case)
     loaded = time.time()
-    result = Model(case).run()
+    result = Model(case, range_unit=not args.no_range_unit).run()
     finished = time.time()
 
     if args.trace:

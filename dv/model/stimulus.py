@@ -4,12 +4,15 @@
 """Scenario builder used by gen_cases.py.
 
 A ``Scenario`` holds one case under construction: triggers, T0 pulses, the
-register program and a waveform request per trigger. ``build()`` runs the
-model once to learn where each gate is placed, writes the waveforms into the
-baseline window and gate of every accepted shot, and runs the model again for
-the expected values.
+register program, a waveform request per trigger and the nav beats.
+``build()`` runs the model once to learn where each gate is placed, writes the
+waveforms into the baseline window and gate of every accepted shot, and runs
+the model again for the expected values. With the gate tracker the placement
+follows the waveforms, so the two steps repeat, each time with the same noise,
+until no gate moves.
 """
 
+import dataclasses
 import math
 from dataclasses import dataclass, field
 
@@ -42,6 +45,114 @@ class Wave:
     span: tuple = None
     clips: list = field(default_factory=list)
     baseline_noise: float = None
+    # Green volume backscatter at the surface before the pulse blur, and its
+    # 1/e length in bins
+    volume: float = 0.0
+    decay: float = 30.0
+    # Green bottom return, bins after the surface
+    bottom: float = None
+    bottom_amp: float = 0.0
+    bottom_sigma: float = 2.0
+    # Surface given as a range in samples from the outgoing pulse: the bin is
+    # range - placed delay - T0 fraction / 256 of the shot's own placement.
+    # With span_half the drawn bins are the surface bin +- span_half.
+    range: float = None
+    span_half: int = None
+
+
+def backscatter(offsets, sigma, decay):
+    """exp(-u / decay) for u >= 0 blurred by a unit-area Gaussian of sigma."""
+    offsets = np.asarray(offsets, dtype=np.float64)
+    values = np.zeros(offsets.size)
+    near = offsets > -12.0 * sigma
+    x = offsets[near]
+    tail = np.array([0.5 * math.erfc(-(u / sigma - sigma / decay) / math.sqrt(2.0)) for u in x])
+    values[near] = np.exp(0.5 * (sigma / decay) ** 2 - x / decay) * tail
+    return values
+
+
+def return_shape(wave, bins, nir):
+    """Noise-free return of one channel of unit scale at gate bins."""
+    values = np.zeros(np.asarray(bins).size)
+    if wave.kind in ("ordinary", "clipped"):
+        amplitude = wave.nir if nir else wave.green
+        if wave.kind == "clipped":
+            amplitude = 8000.0
+        centre = wave.surface + (wave.nir_shift if nir else 0.0)
+        values = values + amplitude * np.exp(-0.5 * ((bins - centre) / wave.sigma) ** 2)
+        if not nir and wave.volume:
+            values = values + wave.volume * backscatter(bins - wave.surface, wave.sigma,
+                                                        wave.decay)
+        if not nir and wave.bottom is not None:
+            centre = wave.surface + wave.bottom
+            values = values + wave.bottom_amp * np.exp(
+                -0.5 * ((bins - centre) / wave.bottom_sigma) ** 2)
+    for centre, green_amp, nir_amp, sigma in wave.extra:
+        amplitude = nir_amp if nir else green_amp
+        values = values + amplitude * np.exp(-0.5 * ((bins - centre) / sigma) ** 2)
+    return values
+
+
+# ------------------------------------------------------------------------------
+# Nav beats (interface specification, section 7)
+# ------------------------------------------------------------------------------
+def nav_word(tag, sine, reserved=0):
+    return (reserved & 0xFFFFFFFF) << 32 | (sine & 0xFFFF) << 16 | tag & 0xFFFF
+
+
+def beam_sine(index, phase=0.0):
+    """Scanner pattern: incidence from -18 to +18 degrees, new on every shot."""
+    angle = 18.0 * math.sin(2.0 * math.pi * index / 7.3 + phase)
+    return int(round(32768.0 * math.sin(math.radians(angle))))
+
+
+def counted_triggers(result):
+    """(sequence number, trigger cycle, shot or None) of every counted
+    trigger in order, overruns included."""
+    items = [(shot.seq, shot.trigger, shot) for shot in result.shots]
+    items += [(seq, cycle, None) for seq, cycle in result.overruns]
+    return sorted(items, key=lambda item: item[1])
+
+
+@dataclass
+class NavPlan:
+    """Beats of a navigation computer that takes its tags from
+    shot_seq_number: one beat per counted trigger, in sequence order, offered
+    a random latency after the sequence-number pulse (trigger + 1) and never
+    before the beat ahead of it. Entries are keyed by the
+    index of the counted trigger. offered maps an index to a function of
+    (shot, trigger cycle) giving the first cycle; extra is a function of the
+    placement run giving further (first, data) beats."""
+    seed: int
+    latency: tuple = (24, 160)
+    phase: float = 0.0
+    missing: tuple = ()
+    offered: dict = field(default_factory=dict)
+    sines: dict = field(default_factory=dict)
+    extra: object = None
+
+    def beats(self, result):
+        rng = np.random.default_rng(self.seed)
+        beats = []
+        previous = 0
+        for index, (seq, cycle, shot) in enumerate(counted_triggers(result)):
+            latency = int(rng.integers(self.latency[0], self.latency[1] + 1))
+            reserved = int(rng.integers(0, 1 << 32))
+            if index in self.missing:
+                continue
+            first = cycle + 1 + latency
+            if index in self.offered:
+                first = self.offered[index](shot, cycle)
+            first = max(first, previous + 1)
+            previous = first
+            sine = self.sines.get(index, beam_sine(index, self.phase))
+            beats.append((first, nav_word(seq, sine, reserved)))
+        if self.extra is not None:
+            beats += self.extra(result)
+        return sorted(beats, key=lambda beat: beat[0])
+
+    def sine_of(self, index):
+        return self.sines.get(index, beam_sine(index, self.phase))
 
 
 # ------------------------------------------------------------------------------
@@ -61,6 +172,7 @@ class Scenario:
         self.base = self.rng.integers(idle - 40, idle + 120, size=channels)
         self.scale = self.rng.uniform(0.7, 1.2, size=channels)
         self.trigger_cycles = []
+        self.nav = None
 
     # --------------------------------------------------------------------------
     # Register program
@@ -90,9 +202,15 @@ class Scenario:
 
     def load_gain(self, table, entries):
         """Write entries 0..entries-1 (rounded up to whole words)."""
+        self.load_table(regs.GAIN_TABLE, table, entries)
+
+    def load_decay(self, table, entries):
+        self.load_table(regs.DECAY_TABLE, table, entries)
+
+    def load_table(self, window, table, entries):
         for word in range((entries + 1) // 2):
             data = int(table[2 * word]) | int(table[2 * word + 1]) << 16
-            self.write(regs.GAIN_TABLE + 4 * word, data)
+            self.write(window + 4 * word, data)
 
     def read_counters(self):
         for index in range(len(regs.COUNTERS)):
@@ -147,7 +265,20 @@ class Scenario:
     # --------------------------------------------------------------------------
     # Waveforms
     # --------------------------------------------------------------------------
-    def fill(self, first, wave):
+    def resolve(self, wave, shot):
+        """The wave with its surface bin and span taken from the shot's placement."""
+        if wave.range is None or shot is None:
+            return wave
+        surface = wave.range - shot.placed_delay - shot.t0_fraction / 256.0
+        wave = dataclasses.replace(wave, surface=surface)
+        if wave.span_half is not None:
+            low = max(0, int(surface) - wave.span_half)
+            high = min(self.figures.gate, int(surface) + wave.span_half + 1)
+            wave = dataclasses.replace(wave, span=(low, high))
+        return wave
+
+    def fill(self, first, wave, shot=None):
+        wave = self.resolve(wave, shot)
         if wave.span is not None:
             self.fill_span(first, wave)
             return
@@ -169,15 +300,7 @@ class Scenario:
                 if wave.baseline_noise is not None:
                     spread[bins < 0] = wave.baseline_noise
                 values = self.base[channel] + spread * self.rng.standard_normal(index.size)
-                if wave.kind in ("ordinary", "clipped"):
-                    amplitude = (wave.nir if nir else wave.green) * self.scale[channel]
-                    if wave.kind == "clipped":
-                        amplitude = 8000.0 * self.scale[channel]
-                    centre = wave.surface + (wave.nir_shift if nir else 0.0)
-                    values = values + amplitude * np.exp(-0.5 * ((bins - centre) / wave.sigma) ** 2)
-                for centre, green_amp, nir_amp, sigma in wave.extra:
-                    amplitude = (nir_amp if nir else green_amp) * self.scale[channel]
-                    values = values + amplitude * np.exp(-0.5 * ((bins - centre) / sigma) ** 2)
+                values = values + self.scale[channel] * return_shape(wave, bins, nir)
             values = np.clip(np.rint(values), 0, FULL_SCALE).astype(np.uint16)
             self.case.adc[cycles, channel, lanes] = values
         for channel, offset in wave.invalid:
@@ -211,13 +334,7 @@ class Scenario:
             self.case.adc[lead // 4, channel, lead % 4] = window
 
             values = idle + wave.noise * self.rng.standard_normal(index.size)
-            if wave.kind == "ordinary":
-                amplitude = (wave.nir if nir else wave.green) * self.scale[channel]
-                centre = wave.surface + (wave.nir_shift if nir else 0.0)
-                values = values + amplitude * np.exp(-0.5 * ((bins - centre) / wave.sigma) ** 2)
-            for centre, green_amp, nir_amp, sigma in wave.extra:
-                amplitude = (nir_amp if nir else green_amp) * self.scale[channel]
-                values = values + amplitude * np.exp(-0.5 * ((bins - centre) / sigma) ** 2)
+            values = values + self.scale[channel] * return_shape(wave, bins, nir)
             values = np.clip(np.rint(values), 0, FULL_SCALE).astype(np.uint16)
             self.case.adc[index // 4, channel, index % 4] = values
         self.mark_clips(first, wave)
@@ -228,16 +345,41 @@ class Scenario:
             sample = first + bin_
             self.case.adc[sample // 4, channel, sample % 4] = FULL_SCALE
 
+    def settle(self, keep=True):
+        """Run the model for placement, write the waveforms and nav beats, run
+        it again, and repeat until the gates stay where they are. Returns the
+        last run. With keep False the scenario is left as it was."""
+        self.case.ops.sort(key=lambda op: op.cycle)
+        adc = self.case.adc.copy()
+        valid = self.case.adc_valid.copy()
+        state = self.rng.bit_generator.state
+        placement = Model(self.case).run()
+        for _ in range(len(placement.shots) + 2):
+            self.rng.bit_generator.state = state
+            self.case.adc[:] = adc
+            self.case.adc_valid[:] = valid
+            self.case.nav = self.nav.beats(placement) if self.nav is not None else []
+            for shot in placement.shots:
+                if shot.first is not None and shot.trigger in self.waves:
+                    self.fill(shot.first, self.waves[shot.trigger], shot)
+            result = Model(self.case).run()
+            if gates(result) == gates(placement):
+                break
+            placement = result
+        else:
+            raise AssertionError(f"{self.case.name}: the gates do not settle")
+        if not keep:
+            self.rng.bit_generator.state = state
+            self.case.adc[:] = adc
+            self.case.adc_valid[:] = valid
+            self.case.nav = []
+        return result
+
     def build(self, cycles=None):
-        """Run the model for placement, write the waveforms, run it again."""
+        """The settled run, checked against the scenario's register responses."""
         if cycles is not None:
             self.resize(cycles)
-        self.case.ops.sort(key=lambda op: op.cycle)
-        placement = Model(self.case).run()
-        for shot in placement.shots:
-            if shot.first is not None and shot.trigger in self.waves:
-                self.fill(shot.first, self.waves[shot.trigger])
-        result = Model(self.case).run()
+        result = self.settle()
         for op in result.ops:
             wanted = self.intent.get(id(op))
             if wanted is not None and wanted != op.resp:
@@ -248,6 +390,7 @@ class Scenario:
         return result
 
     def resize(self, cycles):
+        """Shorten or lengthen the case; added cycles drive the idle word."""
         old = self.case
         if cycles <= old.cycles:
             for name in ("adc", "adc_valid", "trigger", "t0", "t0_valid"):
@@ -260,3 +403,7 @@ class Scenario:
         old.__dict__.update({name: getattr(fresh, name) for name in
                              ("adc", "adc_valid", "trigger", "t0", "t0_valid")})
         old.cycles = cycles
+
+
+def gates(result):
+    return [(shot.first, shot.placed_delay, shot.t0_fraction) for shot in result.shots]

@@ -58,6 +58,13 @@ module tb_case
   } window_t;
 
   typedef struct {
+    longint            first;
+    logic [NAV_W-1:0]  data;
+    longint            taken;
+    int                line;
+  } nav_beat_t;
+
+  typedef struct {
     longint            cycle;
     bit                write;
     logic [ADDR_W-1:0] addr;
@@ -77,6 +84,7 @@ module tb_case
   window_t           stalls      [$];
   window_t           resets      [$];
   operation_t        operations  [$];
+  nav_beat_t         nav_beats   [$];
   stim_t             stim_memory [STIM_DEPTH];
   stim_t             idle_word;
 
@@ -253,6 +261,40 @@ module tb_case
     $fclose(file);
   endfunction
 
+  // A case without nav.txt offers no beats
+  function automatic void read_nav();
+    int        file;
+    int        line_number;
+    string     line;
+    nav_beat_t beat;
+    longint    previous_first;
+    longint    previous_taken;
+
+    previous_first = -1;
+    previous_taken = -1;
+    line_number    = 0;
+    file = $fopen({folder, "/nav.txt"}, "r");
+    if (file == 0) return;
+    while ($fgets(line, file) > 0) begin
+      line_number++;
+      if (comment_or_blank(line)) continue;
+      beat      = '{default: 0};
+      beat.line = line_number;
+      if ($sscanf(line, "%d %h %d", beat.first, beat.data, beat.taken) != 3) begin
+        `TB_ERROR(("nav.txt:%0d: cannot read '%s'", line_number, line))
+        continue;
+      end
+      if (beat.first < previous_first || beat.taken <= previous_taken || beat.taken < beat.first) begin
+        `TB_ERROR(("nav.txt:%0d: beat offered from %0d and taken in %0d is out of order",
+                   line_number, beat.first, beat.taken))
+      end
+      previous_first = beat.first;
+      previous_taken = beat.taken;
+      nav_beats.push_back(beat);
+    end
+    $fclose(file);
+  endfunction
+
   // --------------------------------------------------------------------------
   // Per-cycle rules
   // --------------------------------------------------------------------------
@@ -281,6 +323,40 @@ module tb_case
     return state;
   endfunction
 
+  // tb connects no s_nav_tready to this module, so the port is read at the top
+  function automatic logic nav_ready();
+    return tb.s_nav_tready;
+  endfunction
+
+  // Handshake of the current beat in cycle at, against the cycle in nav.txt
+  function automatic void check_nav(longint at, ref int next_beat);
+    nav_beat_t beat;
+    if (next_beat >= nav_beats.size()) return;
+    beat = nav_beats[next_beat];
+    if (s_nav_tvalid === 1'b1 && nav_ready() === 1'b1) begin
+      if (at != beat.taken) begin
+        `TB_ERROR(("cycle %0d: nav.txt:%0d beat 0x%016h taken, expected in cycle %0d", at,
+                   beat.line, beat.data, beat.taken))
+      end
+      next_beat++;
+    end else if (at == beat.taken) begin
+      `TB_ERROR(("cycle %0d: nav.txt:%0d beat 0x%016h not taken in its cycle (tvalid %0b, tready %0b)",
+                 at, beat.line, beat.data, s_nav_tvalid, nav_ready()))
+    end
+  endfunction
+
+  // The beat is held from its first cycle to its handshake, and not offered
+  // while rst_n is low
+  task automatic drive_nav(longint at, int next_beat);
+    if (next_beat < nav_beats.size() && nav_beats[next_beat].first <= at && !reset_low(at)) begin
+      s_nav_tvalid <= 1'b1;
+      s_nav_tdata  <= nav_beats[next_beat].data;
+    end else begin
+      s_nav_tvalid <= 1'b0;
+      s_nav_tdata  <= '0;
+    end
+  endtask
+
   task automatic drive_inputs(longint at, ref int unsigned random_state);
     stim_t word;
     word = stimulus(at);
@@ -301,6 +377,7 @@ module tb_case
   initial begin
     int unsigned random_state;
     int          next_operation;
+    int          next_beat;
     bit          waiting;
     bit          aw_taken;
     bit          w_taken;
@@ -335,18 +412,21 @@ module tb_case
       read_case_file();
       read_stimulus();
       read_operations();
+      read_nav();
       cycle_limit = case_cycles + CASE_MARGIN;
       // The run seed varies the back-pressure pattern around the case seed
       random_state = tready_seed ^ $urandom;
       if (random_state == 0) random_state = 32'h1;
-      $display("case %s: %0d cycles, %0d register operations, tready low %0d%%, %0d stalls, %0d resets",
-               folder, case_cycles, operations.size(), tready_percent, stalls.size(),
-               resets.size());
+      $display("case %s: %0d cycles, %0d register operations, %0d nav beats, tready low %0d%%, %0d stalls, %0d resets",
+               folder, case_cycles, operations.size(), nav_beats.size(), tready_percent,
+               stalls.size(), resets.size());
 
       // A falling edge after time 0 starts the asynchronous reset in every
       // simulator, whatever the initial state
       #1 rst_n = 1'b0;
       drive_inputs(FIRST_CYCLE, random_state);
+      next_beat      = 0;
+      drive_nav(FIRST_CYCLE, next_beat);
       next_operation = 0;
       waiting        = 1'b0;
       aw_taken       = 1'b0;
@@ -400,8 +480,11 @@ module tb_case
           end
         end
 
+        check_nav(at, next_beat);
+
         // Inputs of the next cycle
         drive_inputs(at + 1, random_state);
+        drive_nav(at + 1, next_beat);
         if (next_operation < operations.size() && operations[next_operation].cycle == at + 1) begin
           if (waiting) begin
             `TB_ERROR(("cycle %0d: axil.txt:%0d is due while axil.txt:%0d waits for its response",
@@ -423,6 +506,10 @@ module tb_case
         s_axil_arvalid <= waiting && !ar_taken;
 
         if (at + 1 >= case_cycles && next_operation == operations.size() && !waiting) begin
+          if (!done && next_beat < nav_beats.size()) begin
+            `TB_ERROR(("cycle %0d: %0d nav beats not taken, the first from nav.txt:%0d", at,
+                       nav_beats.size() - next_beat, nav_beats[next_beat].line))
+          end
           done <= 1'b1;
         end
       end

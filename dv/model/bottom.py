@@ -1,0 +1,320 @@
+# ==============================================================================
+# bottom.py : bottom search on the green lane
+# ==============================================================================
+"""Bottom search of the reference model (interface specification, section
+5.5), from the green lane's filtered samples and both lanes' surfaces.
+
+``search()`` returns a ``Bottom`` with the record's bottom fields and flags
+and a trace of the start, the residual, every candidate, the kept list and
+the selection.
+"""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+import regs
+
+# ------------------------------------------------------------------------------
+# Readings of section 5.5 that its text leaves open
+# ------------------------------------------------------------------------------
+# SHALLOW follows the merged width alone. It is set with or without a
+# selected bottom (NO_BOTTOM may be set as well), and never without a start.
+SHALLOW_NEEDS_BOTTOM = False
+
+# The candidate width compared with BOT_WIDTH is the capped width (63 at most),
+# the value the record carries.
+WIDTH_LIMITS_ON_CAPPED = True
+
+# ------------------------------------------------------------------------------
+# Figures of section 5.5
+# ------------------------------------------------------------------------------
+NIR_DECISION_LEAD = 16
+NIR_START_SPAN = 16
+GAP_CLOSE = 4
+KEPT = 8
+WIDTH_LIMIT = 63
+CONF_LIMIT = 31
+FRACTION_LIMIT = 128
+POSITION_LIMIT = (1 << 20) - 1
+WATER_PATH_LIMIT = (1 << 18) - 1
+AMP_LIMIT = 0xFFFF
+TABLE_LAST = 1023
+WINDOW_LIMIT = 32
+
+LANE_NIR = "nir"
+LANE_GREEN = "green"
+
+
+# ------------------------------------------------------------------------------
+# Inputs and results
+# ------------------------------------------------------------------------------
+@dataclass(frozen=True)
+class BottomSettings:
+    blank: int = 24
+    factor: int = 1024
+    width_min: int = 1
+    width_max: int = 63
+    conf_min: int = 0
+    shallow_limit: int = 3
+    decay_step: int = 0
+    offset_green: int = 0
+    offset_nir: int = 0
+    window: int = 8
+
+    @classmethod
+    def from_copy(cls, copy):
+        """Decoded from a setting copy (register offset to masked value)."""
+        def signed16(value):
+            value &= 0xFFFF
+            return value - 0x10000 if value & 0x8000 else value
+
+        return cls(
+            blank=copy[regs.BOT_BLANK] & 0x3FF,
+            factor=copy[regs.BOT_FACTOR] & 0xFFFF,
+            width_min=copy[regs.BOT_WIDTH] & 0x3F,
+            width_max=copy[regs.BOT_WIDTH] >> 8 & 0x3F,
+            conf_min=copy[regs.BOT_CONF_MIN] & 0x1F,
+            shallow_limit=copy[regs.SHALLOW_LIMIT] & 0xFF,
+            decay_step=copy[regs.DECAY_STEP] & 0x3,
+            offset_green=signed16(copy[regs.LANE_OFFSET]),
+            offset_nir=signed16(copy[regs.LANE_OFFSET] >> 16),
+            window=copy[regs.SURF_WINDOW] & 0x3F,
+        )
+
+
+@dataclass
+class LaneSurface:
+    """The parts of a lane's surface (section 5.4) that the search uses."""
+    found: bool
+    start: int = 0
+    peak: int = 0
+    position: int = 0
+
+
+@dataclass
+class Candidate:
+    opened: int
+    closed: int = None
+    above: int = 0
+    peak: int = None
+    amplitude: int = None
+    threshold: int = 0
+    conf: int = 0
+    order: int = 0
+
+    @property
+    def width(self):
+        return min(self.above, WIDTH_LIMIT)
+
+    def describe(self):
+        return (f"#{self.order} bins {self.opened}..{self.closed} width={self.width}"
+                f" m={self.peak} amp={self.amplitude} thr={self.threshold} conf={self.conf}")
+
+
+@dataclass
+class Bottom:
+    found: bool = False
+    peak: int = 0
+    fraction: int = 0
+    position: int = 0
+    amplitude: int = 0
+    width: int = 0
+    conf: int = 0
+    edge: bool = False
+    shallow: bool = False
+    merged: int = 0
+    water_path: int = 0
+    start_lane: str = None
+    start: int = None
+    start_amp: int = 0
+    start_position: int = 0
+    candidates: list = field(default_factory=list)
+    kept: list = field(default_factory=list)
+    selected: Candidate = None
+    residual: np.ndarray = None
+    threshold: np.ndarray = None
+
+    def fields(self):
+        """Record fields of section 6.1 that the bottom fills (depth aside)."""
+        if not self.found:
+            return {"WATER_PATH": 0, "BOT_AMP": 0, "BOT_WIDTH": 0, "CONF": 0}
+        return {
+            "WATER_PATH": self.water_path,
+            "BOT_AMP": min(self.amplitude, AMP_LIMIT),
+            "BOT_WIDTH": self.width,
+            "CONF": self.conf,
+        }
+
+    def describe(self):
+        if self.start is None:
+            return "  bottom no start"
+        lines = [f"  bottom start {self.start_lane} s={self.start} A={self.start_amp}"
+                 f" pos_start={self.start_position} merged={self.merged}"
+                 f"{' SHALLOW' if self.shallow else ''}"]
+        for candidate in self.candidates:
+            kept = "kept" if candidate in self.kept else "dropped"
+            chosen = " selected" if candidate is self.selected else ""
+            lines.append(f"    {candidate.describe()} {kept}{chosen}")
+        if self.found:
+            lines.append(f"  bottom m={self.peak} frac={self.fraction} pos={self.position}"
+                         f" amp={self.amplitude} width={self.width} conf={self.conf}"
+                         f" water_path={self.water_path}{' EDGE' if self.edge else ''}")
+        else:
+            lines.append("  bottom none selected")
+        return "\n".join(lines)
+
+
+# ------------------------------------------------------------------------------
+# Arithmetic
+# ------------------------------------------------------------------------------
+def table_curve(table, step, length):
+    """Interpolated table value for offsets 0 to length - 1 (section 5.2)."""
+    table = np.asarray(table, dtype=np.int64)
+    offsets = np.arange(length, dtype=np.int64)
+    index = offsets >> step
+    rest = offsets - (index << step)
+    first = table[np.minimum(index, TABLE_LAST)]
+    second = table[np.minimum(index + 1, TABLE_LAST)]
+    return first + (((second - first) * rest) >> step)
+
+
+def parabola_fraction(a, p, q):
+    numerator = q - a
+    denominator = 2 * (2 * p - a - q)
+    if denominator <= 0:
+        return 0
+    magnitude = min(FRACTION_LIMIT, (256 * abs(numerator)) // denominator)
+    if numerator > 0:
+        return magnitude
+    if numerator < 0:
+        return -magnitude
+    return 0
+
+
+def clamp(value, low, high):
+    return low if value < low else high if value > high else value
+
+
+def decision_bin(surface, window, gate):
+    window = min(max(window, 1), WINDOW_LIMIT)
+    return min(surface.start + window - 1, gate - 1)
+
+
+def start_bin(green, nir, settings, gate):
+    """Start lane, start bin and start position, or (None, None, 0)."""
+    if nir.found:
+        use_nir = not green.found
+        if green.found:
+            use_nir = (decision_bin(nir, settings.window, gate)
+                       <= decision_bin(green, settings.window, gate) + NIR_DECISION_LEAD)
+        if use_nir:
+            shift = (settings.offset_nir - settings.offset_green + 128) // 256
+            start = clamp(nir.peak + shift, nir.peak - NIR_START_SPAN, nir.peak + NIR_START_SPAN)
+            start = clamp(start, 0, gate - 1)
+            return LANE_NIR, start, nir.position
+    if green.found:
+        return LANE_GREEN, green.peak, green.position
+    return None, None, 0
+
+
+# ------------------------------------------------------------------------------
+# Search
+# ------------------------------------------------------------------------------
+def search(y, gain, noise, settings, decay, green, nir):
+    """Bottom of one gate.
+
+    y: green lane filtered samples (S bins); gain: green G(b) per bin; noise:
+    green lane noise (Q16.4); decay: active decay table (1,024 entries);
+    green, nir: lane surfaces with found, start (b0), peak (m) and position.
+    """
+    y = np.asarray(y, dtype=np.int64)
+    gain = np.asarray(gain, dtype=np.int64)
+    gate = len(y)
+    result = Bottom()
+
+    lane, start, start_position = start_bin(green, nir, settings, gate)
+    if lane is None:
+        return result
+    result.start_lane = lane
+    result.start = start
+    result.start_position = start_position
+    amplitude = max(0, int(y[start]))
+    result.start_amp = amplitude
+
+    # Residual and threshold
+    threshold = ((noise * gain) >> 12) * settings.factor >> 12
+    residual = np.zeros(gate, dtype=np.int64)
+    curve = table_curve(decay, settings.decay_step, gate - start)
+    residual[start:] = y[start:] - ((amplitude * curve) >> 16)
+    above = np.zeros(gate, dtype=bool)
+    above[start:] = residual[start:] > threshold[start:]
+    result.residual = residual
+    result.threshold = threshold
+
+    # Merged width: above bins from s + 1 to s + BOT_BLANK, not capped
+    window_end = min(gate - 1, start + settings.blank)
+    result.merged = int(np.count_nonzero(above[start + 1:window_end + 1]))
+    result.shallow = result.merged > settings.shallow_limit
+
+    # Candidates
+    candidates = []
+    current = None
+    gap = 0
+    for b in range(start + settings.blank + 1, gate):
+        if current is None:
+            if not above[b]:
+                continue
+            current = Candidate(opened=b, order=len(candidates))
+        if above[b]:
+            gap = 0
+            current.above += 1
+            value = int(residual[b])
+            if current.amplitude is None or value > current.amplitude:
+                current.amplitude = value
+                current.peak = b
+        else:
+            gap += 1
+        if gap == GAP_CLOSE or b == gate - 1:
+            current.closed = b
+            current.threshold = int(threshold[current.peak])
+            if current.threshold == 0:
+                current.conf = CONF_LIMIT
+            else:
+                current.conf = min(CONF_LIMIT, (4 * current.amplitude) // current.threshold)
+            candidates.append(current)
+            current = None
+            gap = 0
+    result.candidates = candidates
+
+    # Ranking and selection
+    ranked = sorted(candidates, key=lambda c: (-c.amplitude, c.order))
+    result.kept = sorted(ranked[:KEPT], key=lambda c: c.order)
+    eligible = []
+    for candidate in result.kept:
+        width = candidate.width if WIDTH_LIMITS_ON_CAPPED else candidate.above
+        if (settings.width_min <= width <= settings.width_max
+                and candidate.conf >= settings.conf_min):
+            eligible.append(candidate)
+    if SHALLOW_NEEDS_BOTTOM and not eligible:
+        result.shallow = False
+    if not eligible:
+        return result
+    chosen = max(eligible, key=lambda c: c.peak)
+    result.selected = chosen
+
+    # Fit and water path
+    m = chosen.peak
+    result.found = True
+    result.peak = m
+    result.amplitude = chosen.amplitude
+    result.width = chosen.width
+    result.conf = chosen.conf
+    result.edge = m == gate - 1
+    if not result.edge:
+        result.fraction = parabola_fraction(int(residual[m - 1]), int(residual[m]),
+                                            int(residual[m + 1]))
+    result.position = clamp(256 * m + result.fraction + settings.offset_green, 0,
+                            POSITION_LIMIT)
+    result.water_path = clamp(result.position - start_position, 0, WATER_PATH_LIMIT)
+    return result

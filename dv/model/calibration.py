@@ -1,0 +1,100 @@
+# ==============================================================================
+# calibration.py : decay tables matched to noise-free returns
+# ==============================================================================
+"""Decay tables for the case generator (interface specification, section
+5.5).
+
+The decay table describes what follows the start bin of a return that has no
+bottom: the tail of the filtered surface pulse and the volume backscatter.
+``envelope()`` passes noise-free versions of the scenario's waves through the
+model's own arithmetic at several positions and sub-bin phases, and keeps, for
+every offset from the start bin, the largest ratio y(s + j) / y(s).
+``entries()`` turns it into table entries whose interpolation never falls
+below the envelope, so that a return without a bottom leaves no residual above
+zero from its shape alone.
+"""
+
+import dataclasses
+
+import numpy as np
+
+import bottom
+import dsp
+import regs
+from regs import FIGURES, Settings
+from stimulus import return_shape
+
+ENTRY_LIMIT = 0xFFFF
+UNIT = 65536
+PHASES = 8
+# Channel noise estimate (Q12.4) of the baseline window for the waves' noise
+# of 4 counts: 63 differences of mean 4.51 over 4
+NOISE_ESTIMATE = 71
+# Ratios below this are left at 0
+RATIO_FLOOR = 1e-4
+
+
+def settings_copy(values, build):
+    table = regs.setting_table(FIGURES[build])
+    copy = regs.default_copy(FIGURES[build])
+    for address, value in values.items():
+        copy[address] = value & table[address][1]
+    return copy
+
+
+def envelope(values, gain_table, build, waves, positions, phases=PHASES):
+    """Largest y(s + j) / y(s) over the waves, positions and phases."""
+    figures = FIGURES[build]
+    copy = settings_copy(values, build)
+    settings = Settings(copy, figures)
+    search = bottom.BottomSettings.from_copy(copy)
+    gate = figures.gate
+    bins = np.arange(gate, dtype=np.float64)
+    noise = np.full(figures.channels, NOISE_ESTIMATE, dtype=np.int64)
+    clip = np.zeros((figures.channels, gate), dtype=bool)
+    ratio = np.zeros(gate)
+    for wave in waves:
+        for position in positions:
+            for phase in range(phases):
+                shifted = dataclasses.replace(wave, surface=position + phase / phases,
+                                              range=None, span=None)
+                samples = np.zeros((figures.channels, gate), dtype=np.int64)
+                for channel in range(figures.channels):
+                    shape = return_shape(shifted, bins, channel == figures.nir)
+                    samples[channel] = np.rint(shape).astype(np.int64)
+                lanes = dsp.process(samples, clip, noise, 1, settings, figures, gain_table)
+                lane, start, _ = bottom.start_bin(lanes["green"], lanes["nir"], search, gate)
+                if lane is None:
+                    continue
+                y = lanes["green_y"].astype(np.float64)
+                amplitude = max(0.0, y[start])
+                if amplitude == 0.0:
+                    continue
+                tail = y[start:] / amplitude
+                ratio[:tail.size] = np.maximum(ratio[:tail.size], tail)
+    return ratio
+
+
+def entries(ratio, step, margin=0.05):
+    """1,024 table entries for DECAY_STEP step. The envelope is raised by
+    margin, and entries are raised until the interpolation of section 5.2
+    lies at or above it at every offset."""
+    wanted = np.where(ratio >= RATIO_FLOOR, np.ceil(UNIT * ratio * (1.0 + margin)), 0.0)
+    wanted = np.minimum(wanted, ENTRY_LIMIT).astype(np.int64)
+    span = 1 << step
+    length = wanted.size
+    table = np.zeros(regs.TABLE_ENTRIES, dtype=np.int64)
+    for index in range(regs.TABLE_ENTRIES):
+        offset = index * span
+        table[index] = wanted[offset] if offset < length else 0
+    for _ in range(regs.TABLE_ENTRIES):
+        curve = bottom.table_curve(table, step, length)
+        short = wanted - curve
+        if short.max() <= 0:
+            return table
+        for offset in np.flatnonzero(short > 0):
+            index = min(offset >> step, bottom.TABLE_LAST)
+            lift = int(short[offset])
+            for entry in (index, min(index + 1, bottom.TABLE_LAST)):
+                table[entry] = min(ENTRY_LIMIT, table[entry] + lift)
+    raise AssertionError("decay table entries do not cover the envelope")

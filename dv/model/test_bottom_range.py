@@ -1,0 +1,757 @@
+#!/usr/bin/env python3
+# ==============================================================================
+# test_bottom_range.py : directed checks of the bottom and range models
+# ==============================================================================
+"""Directed checks of bottom.py and ranging.py.
+
+Every expected value below was worked out by hand from the interface
+specification (sections 5.5, 5.6, 5.7 and 7); the working is in the comments.
+Run with ``python3 dv/model/test_bottom_range.py``.
+"""
+
+import math
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import bottom  # noqa: E402
+import ranging  # noqa: E402
+from bottom import BottomSettings, LaneSurface  # noqa: E402
+
+NONE = LaneSurface(False)
+
+
+# ------------------------------------------------------------------------------
+# Helpers
+# ------------------------------------------------------------------------------
+def lane(gate, values):
+    y = np.zeros(gate, dtype=np.int64)
+    for index, value in values.items():
+        y[index] = value
+    return y
+
+
+def flat_gain(gate):
+    return np.full(gate, 4096, dtype=np.int64)
+
+
+def zero_decay():
+    return np.zeros(1024, dtype=np.int64)
+
+
+# Threshold used throughout unless noted: L = 100, G = 4096, BOT_FACTOR = 4096,
+# so thr_b = floor(floor(100 * 4096 / 4096) * 4096 / 4096) = 100.
+NOISE = 100
+FACTOR = 4096
+
+
+def summary(candidate):
+    return (candidate.opened, candidate.closed, candidate.width, candidate.peak,
+            candidate.amplitude, candidate.conf)
+
+
+# ------------------------------------------------------------------------------
+# Runs and merging (DR-8)
+# ------------------------------------------------------------------------------
+def test_runs_in_one_beat():
+    # Green start s = m_green = 10, blank 4, so bins 10..14 are blanked and
+    # candidates start at bin 15. The decay table is 0, so r = y.
+    gate = 64
+    y = lane(gate, {
+        8: 150, 9: 300, 10: 500, 11: 300, 12: 150,
+        20: 200, 22: 300,                       # two runs in beat 20..23
+        30: 150, 34: 160,                       # gap of 3: merge
+        40: 200, 45: 250,                       # gap of 4: two candidates
+        52: 120, 54: 130, 55: 20, 56: 140, 57: 60,  # three runs from a beat start
+    })
+    settings = BottomSettings(blank=4, factor=FACTOR, window=4)
+    green = LaneSurface(True, start=8, peak=10, position=2560)
+    result = bottom.search(y, flat_gain(gate), NOISE, settings, zero_decay(), green, NONE)
+
+    assert result.start_lane == "green" and result.start == 10 and result.start_amp == 500
+    # Merged width over bins 11..14 (s + 1 to s + BOT_BLANK): r(11) = 300 and
+    # r(12) = 150 are above, r(13) = r(14) = 0 are not. r(10) = 500 is the
+    # start bin and is not counted. 2 is not above SHALLOW_LIMIT 3.
+    assert result.merged == 2 and not result.shallow
+    # (opened, closed, width, m, amp, conf)
+    # 20 A, 21 -, 22 A, 23 -, 24 -, 25 -, 26 - (fourth): closes at 26, conf 1200/100
+    # 30 A, 31..33 -, 34 A, 35..38 -: one candidate closing at 38, conf 640/100
+    # 40 A, 41..44 -: closes at 44; 45 A, 46..49 -: closes at 49
+    # 52 A, 53 -, 54 A, 55 -, 56 A, 57..60 -: closes at 60, conf 560/100
+    expected = [
+        (20, 26, 2, 22, 300, 12),
+        (30, 38, 2, 34, 160, 6),
+        (40, 44, 1, 40, 200, 8),
+        (45, 49, 1, 45, 250, 10),
+        (52, 60, 3, 56, 140, 5),
+    ]
+    assert [summary(c) for c in result.candidates] == expected, \
+        [summary(c) for c in result.candidates]
+    closing_beats = [c.closed // 4 for c in result.candidates]
+    assert len(set(closing_beats)) == len(closing_beats)
+    assert len(result.kept) == 5
+
+    # Largest m is 56. Fit a = r(55) = 20, p = 140, q = r(57) = 60: num = 40,
+    # den = 2 (280 - 80) = 400, frac = floor(10240 / 400) = 25.
+    # pos = 256 * 56 + 25 = 14361, water_path = 14361 - 2560 = 11801.
+    assert result.found and result.peak == 56 and result.fraction == 25
+    assert result.position == 14361 and result.water_path == 11801
+    assert result.amplitude == 140 and result.width == 3 and result.conf == 5
+    assert not result.edge
+    assert result.fields() == {"WATER_PATH": 11801, "BOT_AMP": 140, "BOT_WIDTH": 3, "CONF": 5}
+
+
+def test_blanking_edge():
+    # s = 10, blank 4: bin 14 is blanked although it is the largest, the
+    # candidate opens at 15. Merged width over bins 11..14: only r(14) = 400
+    # is above, so 1. 15 A, 16 A, 17..20 -: closes at 20, width 2,
+    # m = 16 (300 > 200). Fit a = 200, p = 300, q = 0: num = -200,
+    # den = 2 (600 - 200) = 800, frac = -min(128, floor(51200 / 800)) = -64.
+    # pos = 4096 - 64 = 4032, water_path = 4032 - 2560 = 1472.
+    gate = 64
+    y = lane(gate, {10: 500, 14: 400, 15: 200, 16: 300})
+    settings = BottomSettings(blank=4, factor=FACTOR, window=4)
+    green = LaneSurface(True, start=8, peak=10, position=2560)
+    result = bottom.search(y, flat_gain(gate), NOISE, settings, zero_decay(), green, NONE)
+    assert [summary(c) for c in result.candidates] == [(15, 20, 2, 16, 300, 12)]
+    assert result.merged == 1
+    assert result.fraction == -64 and result.position == 4032 and result.water_path == 1472
+
+
+# ------------------------------------------------------------------------------
+# Ranking of eight
+# ------------------------------------------------------------------------------
+def test_overflow_past_eight():
+    # s = 4 (y = 1000), blank 4, candidates from bin 9. Ten one-bin candidates
+    # at 10, 20, ..., 100 with amplitudes below. Ranked by amplitude, equal
+    # amplitudes earlier first: c6 600, c0 500, c1 400, c2 300, c3 200, c4 150,
+    # c5 150, c7 150 | c8 150 (later tie), c9 110. c8 and c9 are not kept.
+    gate = 128
+    amplitudes = [500, 400, 300, 200, 150, 150, 600, 150, 150, 110]
+    values = {4: 1000}
+    values.update({10 + 10 * i: a for i, a in enumerate(amplitudes)})
+    y = lane(gate, values)
+    green = LaneSurface(True, start=2, peak=4, position=1024)
+
+    settings = BottomSettings(blank=4, factor=FACTOR, window=4)
+    result = bottom.search(y, flat_gain(gate), NOISE, settings, zero_decay(), green, NONE)
+    assert len(result.candidates) == 10
+    assert [c.order for c in result.kept] == [0, 1, 2, 3, 4, 5, 6, 7]
+    # Largest kept m is c7 at bin 80, not c8 or c9. conf = floor(600 / 100) = 6.
+    # pos = 20480, water_path = 20480 - 1024 = 19456.
+    assert result.selected.order == 7 and result.peak == 80
+    assert result.amplitude == 150 and result.conf == 6
+    assert result.position == 20480 and result.water_path == 19456
+
+    # BOT_CONF_MIN 7: conf = floor(4 a / 100) is 20 16 12 8 6 6 24 6 for the
+    # kept c0..c7, so c6 at bin 70 is the last with conf >= 7.
+    # pos = 17920, water_path = 16896.
+    settings = BottomSettings(blank=4, factor=FACTOR, window=4, conf_min=7)
+    result = bottom.search(y, flat_gain(gate), NOISE, settings, zero_decay(), green, NONE)
+    assert result.peak == 70 and result.conf == 24 and result.water_path == 16896
+
+    # BOT_WIDTH minimum 2: every candidate is one bin wide, so no bottom.
+    settings = BottomSettings(blank=4, factor=FACTOR, window=4, width_min=2)
+    result = bottom.search(y, flat_gain(gate), NOISE, settings, zero_decay(), green, NONE)
+    assert not result.found and result.fields()["WATER_PATH"] == 0
+    assert len(result.kept) == 8
+
+
+# ------------------------------------------------------------------------------
+# Start rule (DR-9)
+# ------------------------------------------------------------------------------
+def test_nir_start_weak_green():
+    # The green surface is too weak, so the green lane's "surface" is the
+    # bottom at b0 = 150. NIR: b0 = 96, m = 100, pos = 26000. With w = 8,
+    # d_nir = 103 <= d_green + 16 = 157 + 16, so the start is the NIR lane.
+    # s = 100 + floor((384 - 128 + 128) / 256) = 101.
+    # Decay table 0.5 everywhere: A = y(101) = 80, so r = y - floor(80 * 32768 / 65536) = y - 40.
+    gate = 256
+    y = lane(gate, {99: 40, 100: 60, 101: 80, 102: 50,
+                    150: 200, 151: 260, 152: 300, 153: 220, 154: 120})
+    decay = np.full(1024, 32768, dtype=np.int64)
+    settings = BottomSettings(blank=16, factor=FACTOR, window=8,
+                              offset_green=128, offset_nir=384)
+    green = LaneSurface(True, start=150, peak=152, position=39040)
+    nir = LaneSurface(True, start=96, peak=100, position=26000)
+    result = bottom.search(y, flat_gain(gate), NOISE, settings, decay, green, nir)
+    assert result.start_lane == "nir" and result.start == 101 and result.start_amp == 80
+    assert result.start_position == 26000
+    # Bins 102..117: r(102) = 10, the others -40, none above: merged 0
+    assert result.merged == 0 and not result.shallow
+    # r: 150 160, 151 220, 152 260, 153 180, 154 80 (not above), others -40.
+    # Candidate 150..157, width 4, m = 152, amp 260, conf floor(1040 / 100) = 10.
+    assert [summary(c) for c in result.candidates] == [(150, 157, 4, 152, 260, 10)]
+    # Fit a = 220, p = 260, q = 180: num = -40, den = 2 (520 - 400) = 240,
+    # frac = -floor(10240 / 240) = -42. pos = 38912 - 42 + 128 = 38998.
+    # water_path = 38998 - 26000 = 12998.
+    assert result.fraction == -42 and result.position == 38998
+    assert result.water_path == 12998 and result.amplitude == 260
+
+    # The same gate started from the green surface blanks that bottom.
+    green_only = bottom.search(y, flat_gain(gate), NOISE, settings, decay, green, NONE)
+    assert green_only.start_lane == "green" and green_only.start == 152
+    assert not green_only.found
+
+
+def test_start_rule_cases():
+    gate = 256
+    y = lane(gate, {72: 900, 100: 700})
+    gain = flat_gain(gate)
+    nir = LaneSurface(True, start=96, peak=100, position=25600)
+
+    def start(settings, green, nir_surface):
+        result = bottom.search(y, gain, NOISE, settings, zero_decay(), green, nir_surface)
+        return result.start_lane, result.start
+
+    settings = BottomSettings(window=8)
+    # d_nir = 103. Green b0 = 70 gives d_green = 77 and 103 > 93: green start.
+    assert start(settings, LaneSurface(True, start=70, peak=72, position=18432), nir) == ("green", 72)
+    # Green b0 = 80: d_green = 87, 103 <= 103: NIR start, shift 0.
+    assert start(settings, LaneSurface(True, start=80, peak=82, position=20992), nir) == ("nir", 100)
+    # Green b0 = 79: d_green = 86, 103 > 102: green start.
+    assert start(settings, LaneSurface(True, start=79, peak=81, position=20736), nir) == ("green", 81)
+    # No green surface: NIR start. No surface at all: no start, no flags.
+    assert start(settings, NONE, nir) == ("nir", 100)
+    result = bottom.search(y, gain, 0, settings, zero_decay(), NONE, NONE)
+    assert result.start is None and not result.found and not result.shallow
+
+    # Offset shift, rounded down: floor((-129 + 128) / 256) = -1, floor(0 / 256) = 0.
+    assert start(BottomSettings(offset_nir=-129), NONE, nir) == ("nir", 99)
+    assert start(BottomSettings(offset_nir=-128), NONE, nir) == ("nir", 100)
+    assert start(BottomSettings(offset_nir=128), NONE, nir) == ("nir", 101)
+    # floor((32767 + 32768 + 128) / 256) = 256, held at m + 16 = 116;
+    # floor((-32768 - 32767 + 128) / 256) = -256, held at m - 16 = 84.
+    assert start(BottomSettings(offset_nir=32767, offset_green=-32768), NONE, nir) == ("nir", 116)
+    assert start(BottomSettings(offset_nir=-32768, offset_green=32767), NONE, nir) == ("nir", 84)
+    # Held within 0 to S - 1 as well.
+    low = LaneSurface(True, start=3, peak=5, position=1280)
+    high = LaneSurface(True, start=248, peak=250, position=64000)
+    assert start(BottomSettings(offset_nir=-32768, offset_green=32767), NONE, low) == ("nir", 0)
+    assert start(BottomSettings(offset_nir=32767, offset_green=-32768), NONE, high) == ("nir", 255)
+
+
+# ------------------------------------------------------------------------------
+# Shallow and the decay table (DR-14)
+# ------------------------------------------------------------------------------
+def test_shallow_turbid():
+    # Green start s = 20 with y(20) = 1024 and a turbid backscatter tail
+    # y(20 + j) = 1000 - 20 j for j = 1..49. A = 1024, so the subtraction is
+    # floor(1024 D / 65536) = floor(D / 64). BOT_BLANK 16, so the merged width
+    # counts bins 21..36 and candidates start at bin 37. SHALLOW_LIMIT 3.
+    gate = 128
+    values = {20: 1024}
+    values.update({20 + j: 1000 - 20 * j for j in range(1, 50)})
+    y = lane(gate, values)
+    green = LaneSurface(True, start=17, peak=20, position=5120)
+    settings = BottomSettings(blank=16, factor=FACTOR, window=4, shallow_limit=3)
+
+    # Table that describes the water: D(0) = 65535, D(j) = 64 (1000 - 20 j).
+    # r(20) = 1024 - floor(1023.98) = 1, r(20 + j) = 0: merged 0, no flag, no bottom.
+    described = np.zeros(1024, dtype=np.int64)
+    described[0] = 65535
+    for j in range(1, 50):
+        described[j] = 64 * (1000 - 20 * j)
+    result = bottom.search(y, flat_gain(gate), NOISE, settings, described, green, NONE)
+    assert result.residual[20] == 1 and not result.residual[21:].any()
+    assert result.merged == 0 and not result.shallow
+    assert not result.candidates and not result.found
+
+    # Without the table the tail stays above: 1000 - 20 j > 100 for j < 45,
+    # so all 16 bins 21..36 are above, 16 > 3 and SHALLOW is set. The tail
+    # also gives a candidate from bin 37 (660) to 64 (120), closing at 68
+    # after bins 65..68 (100, 80, 60, 40): width 28, conf
+    # min(31, floor(2640 / 100)) = 26. Fit a = r(36) = 680, p = 660,
+    # q = 640: den = 2 (1320 - 1320) = 0, frac 0, pos = 9472,
+    # water_path = 9472 - 5120 = 4352.
+    result = bottom.search(y, flat_gain(gate), NOISE, settings, zero_decay(), green, NONE)
+    assert result.merged == 16 and result.shallow
+    assert [summary(c) for c in result.candidates] == [(37, 68, 28, 37, 660, 26)]
+    assert result.water_path == 4352
+
+    # A merged shallow bottom adds 300 to bins 21..60. The table starts at
+    # D(0) = 0 here, so r(20) = 1024 and r(20 + j) = 300 for j = 1..40, then
+    # 0. Bins 21..36 are all above: merged 16, SHALLOW. Candidate 37..60
+    # closes at 64, width 24, m = 37 (first of the equal residuals), amp 300,
+    # conf 12; a = p = q = 300 gives den 0 and frac 0.
+    tail_only = described.copy()
+    tail_only[0] = 0
+    merged = y.copy()
+    merged[21:61] += 300
+    result = bottom.search(merged, flat_gain(gate), NOISE, settings, tail_only, green, NONE)
+    assert result.merged == 16 and result.shallow
+    assert [summary(c) for c in result.candidates] == [(37, 64, 24, 37, 300, 12)]
+    assert result.found and result.fraction == 0 and result.water_path == 4352
+    # The flag needs the width to exceed the limit: 16 > 16 does not hold,
+    # 16 > 15 does.
+    for limit, flagged in ((16, False), (15, True)):
+        changed = BottomSettings(blank=16, factor=FACTOR, window=4, shallow_limit=limit)
+        result = bottom.search(merged, flat_gain(gate), NOISE, changed, tail_only, green, NONE)
+        assert result.merged == 16 and result.shallow == flagged
+
+    # Only the bins inside the blanking count: a bottom of 300 in bins 40..44
+    # of the described water lies after s + BOT_BLANK = 36 and sets no flag.
+    # With BOT_BLANK 24 the same bins are counted: 5 > 3.
+    resolved = y.copy()
+    resolved[40:45] += 300
+    result = bottom.search(resolved, flat_gain(gate), NOISE, settings, described, green, NONE)
+    assert result.merged == 0 and not result.shallow and result.peak == 40
+    wide = BottomSettings(blank=24, factor=FACTOR, window=4, shallow_limit=3)
+    result = bottom.search(resolved, flat_gain(gate), NOISE, wide, described, green, NONE)
+    assert result.merged == 5 and result.shallow and not result.found
+
+    # The merged width is not capped at 255: with BOT_BLANK 300 and bins
+    # 20..320 at 500 (decay 0, so r = y), bins 21..320 give 300. At the
+    # largest SHALLOW_LIMIT, 255, the flag is still set. BOT_BLANK 255 counts
+    # bins 21..275, 255, which does not exceed 255.
+    long_gate = 512
+    long_y = lane(long_gate, {b: 500 for b in range(20, 321)})
+    for blank, merged_width, flagged in ((300, 300, True), (255, 255, False), (1023, 300, True)):
+        changed = BottomSettings(blank=blank, shallow_limit=255, factor=FACTOR)
+        result = bottom.search(long_y, flat_gain(long_gate), NOISE, changed, zero_decay(),
+                               green, NONE)
+        assert result.merged == merged_width and result.shallow == flagged, (blank, result.merged)
+
+
+# ------------------------------------------------------------------------------
+# Decay interpolation
+# ------------------------------------------------------------------------------
+def test_decay_interpolation():
+    # DECAY_STEP 2, T[0] = 40001, T[1] = 20000, T[2] = 0. With A = 65536 the
+    # subtraction is D itself. D(1) = 40001 + floor(-20001 / 4) = 35000,
+    # D(2) = 40001 + floor(-40002 / 4) = 30000, D(3) = 40001 + floor(-60003 / 4)
+    # = 25000, D(4) = 20000, D(5) = 15000, D(6) = 10000, D(7) = 5000, D(8) = 0.
+    gate = 64
+    y = lane(gate, {0: 65536})
+    table = np.zeros(1024, dtype=np.int64)
+    table[0], table[1] = 40001, 20000
+    settings = BottomSettings(decay_step=2, factor=FACTOR)
+    green = LaneSurface(True, start=0, peak=0, position=0)
+    result = bottom.search(y, flat_gain(gate), NOISE, settings, table, green, NONE)
+    assert result.residual[:9].tolist() == [25535, -35000, -30000, -25000, -20000,
+                                            -15000, -10000, -5000, 0]
+
+    # Index held at 1,023: step 0, T[1022] = 2000, T[1023] = 1000, so
+    # D(1022) = 2000, D(1023) = 1000, D(1500) = 1000. Step 1: D(2045) =
+    # 2000 + floor(-1000 / 2) = 1500, D(2046) = D(2047) = 1000.
+    gate = 2048
+    y = lane(gate, {0: 65536})
+    table = np.zeros(1024, dtype=np.int64)
+    table[1022], table[1023] = 2000, 1000
+    result = bottom.search(y, flat_gain(gate), NOISE, BottomSettings(factor=FACTOR), table,
+                           green, NONE)
+    assert (result.residual[1022], result.residual[1023], result.residual[1500]) == (-2000, -1000, -1000)
+    result = bottom.search(y, flat_gain(gate), NOISE, BottomSettings(decay_step=1, factor=FACTOR),
+                           table, green, NONE)
+    assert result.residual[2044:2048].tolist() == [-2000, -1500, -1000, -1000]
+
+
+# ------------------------------------------------------------------------------
+# Gate end, limits and confidence
+# ------------------------------------------------------------------------------
+def test_gate_end():
+    gate = 64
+    green = LaneSurface(True, start=2, peak=4, position=1024)
+    settings = BottomSettings(blank=4, factor=FACTOR, window=4)
+
+    def run(values):
+        y = lane(gate, {4: 1000, **values})
+        return bottom.search(y, flat_gain(gate), NOISE, settings, zero_decay(), green, NONE)
+
+    # Open at 61 and still above at 63: closes at the last bin, m = 63, no fit,
+    # BOT_EDGE. pos = 16128, water_path = 15104.
+    result = run({61: 150, 62: 200, 63: 250})
+    assert [summary(c) for c in result.candidates] == [(61, 63, 3, 63, 250, 10)]
+    assert result.edge and result.fraction == 0
+    assert result.position == 16128 and result.water_path == 15104
+
+    # Peak at S - 2 is fitted with q = r(63): a = 150, p = 300, q = 200,
+    # num = 50, den = 500, frac = floor(12800 / 500) = 25. pos = 15897.
+    result = run({61: 150, 62: 300, 63: 200})
+    assert not result.edge and result.fraction == 25 and result.position == 15897
+    assert result.water_path == 14873
+
+    # Two candidates close in the gate's last beat (60..63): 57 closes at its
+    # fourth bin below (61), 62 opens and closes at the last bin 63.
+    result = run({57: 200, 62: 180})
+    assert [summary(c) for c in result.candidates] == [(57, 61, 1, 57, 200, 8),
+                                                       (62, 63, 1, 62, 180, 7)]
+    assert result.peak == 62 and not result.edge and result.water_path == 14848
+
+    # A one-bin candidate at the last bin alone.
+    result = run({63: 101})
+    assert [summary(c) for c in result.candidates] == [(63, 63, 1, 63, 101, 4)]
+    assert result.edge
+
+
+def test_limits_and_confidence():
+    gate = 2048
+    green = LaneSurface(True, start=0, peak=0, position=0)
+    # Water path held at 2^18 - 1: pos = 256 * 2000 = 512000.
+    y = lane(gate, {0: 1000, 2000: 500})
+    result = bottom.search(y, flat_gain(gate), NOISE, BottomSettings(factor=FACTOR),
+                           zero_decay(), green, NONE)
+    assert result.position == 512000 and result.water_path == 262143
+
+    # Position held at 0: 256 * 30 - 32768 < 0, water path 0.
+    y = lane(gate, {0: 1000, 30: 500})
+    result = bottom.search(y, flat_gain(gate), NOISE,
+                           BottomSettings(factor=FACTOR, offset_green=-32768),
+                           zero_decay(), green, NONE)
+    assert result.position == 0 and result.water_path == 0
+
+    # Bottom ahead of the start position: water path held at 0.
+    ahead = LaneSurface(True, start=0, peak=0, position=100000)
+    result = bottom.search(y, flat_gain(gate), NOISE, BottomSettings(factor=FACTOR),
+                           zero_decay(), ahead, NONE)
+    assert result.position == 7680 and result.water_path == 0
+
+    # Confidence capped at 31: floor(4 * 5000 / 100) = 200. With thr 0
+    # (noise 0) any positive residual is above and conf is 31.
+    y = lane(gate, {0: 1000, 40: 5000, 80: 5})
+    result = bottom.search(y, flat_gain(gate), NOISE, BottomSettings(factor=FACTOR),
+                           zero_decay(), green, NONE)
+    assert [c.conf for c in result.candidates] == [31]
+    result = bottom.search(y, flat_gain(gate), 0, BottomSettings(factor=FACTOR),
+                           zero_decay(), green, NONE)
+    assert [(c.peak, c.conf) for c in result.candidates] == [(40, 31), (80, 31)]
+
+    # Threshold from gain and factor: L = 300, G = 6144, BOT_FACTOR = 1024:
+    # floor(floor(300 * 6144 / 4096) * 1024 / 4096) = floor(450 / 4) = 112.
+    # A residual of 112 is not above, 113 is: conf floor(452 / 112) = 4.
+    gain = np.full(gate, 6144, dtype=np.int64)
+    y = lane(gate, {0: 1000, 40: 112, 80: 113})
+    result = bottom.search(y, gain, 300, BottomSettings(factor=1024), zero_decay(), green, NONE)
+    assert [summary(c) for c in result.candidates] == [(80, 84, 1, 80, 113, 4)]
+
+    # Wide candidate: 70 bins above, width held at 63; the limit compares
+    # the held width, so BOT_WIDTH maximum 62 rejects it and 63 keeps it.
+    y = lane(gate, {0: 1000, **{b: 200 for b in range(100, 170)}})
+    result = bottom.search(y, flat_gain(gate), NOISE,
+                           BottomSettings(factor=FACTOR, width_max=62), zero_decay(), green, NONE)
+    assert [c.width for c in result.candidates] == [63] and not result.found
+    result = bottom.search(y, flat_gain(gate), NOISE,
+                           BottomSettings(factor=FACTOR, width_max=63), zero_decay(), green, NONE)
+    assert result.found and result.width == 63 and result.peak == 100
+
+
+def test_settings_from_copy():
+    import regs
+
+    settings = BottomSettings.from_copy(regs.default_copy(regs.FIGURES["small"]))
+    assert settings == BottomSettings(blank=24, factor=1024, width_min=1, width_max=63,
+                                      conf_min=0, shallow_limit=3, decay_step=0,
+                                      offset_green=0, offset_nir=0, window=8)
+    copy = regs.default_copy(regs.FIGURES["large"])
+    copy[regs.LANE_OFFSET] = 0xFF80_0080
+    copy[regs.BOT_WIDTH] = 0x2A05
+    settings = BottomSettings.from_copy(copy)
+    assert (settings.offset_green, settings.offset_nir) == (128, -128)
+    assert (settings.width_min, settings.width_max) == (5, 42)
+
+
+# ------------------------------------------------------------------------------
+# Depth (section 5.6)
+# ------------------------------------------------------------------------------
+def test_depth_directed():
+    # W = 256, sigma = 0, n = 16384: sin_w = floor(16384 / 32768) = 0,
+    # cos_w = floor((isqrt(2^32) + 1) / 2) = floor(65537 / 2) = 32768,
+    # P = floor(256 * 1598893 / 16384) = floor(409316608 / 16384) = 24982,
+    # depth = floor((24982 * 32768 + 2^22) / 2^23) = floor(822804480 / 8388608) = 98.
+    assert ranging.depth(256, 0, 16384) == (98, 0)
+    detail = ranging.depth_detail(256, 0, 16384)
+    assert (detail.sin_w, detail.cos_w, detail.path) == (0, 32768, 24982)
+
+    # W = 76800 (300 samples), sigma = 16384 (30 degrees), n = 21955:
+    # sin_w = floor((536870912 + 21955) / 43910) = floor(536892867 / 43910)
+    # = 12227 (43910 * 12227 = 536887570, remainder 5297); truncation gave 12226.
+    # cos_w: 4 * 12227^2 = 4 * 149499529 = 597998116,
+    # 2^32 - 597998116 = 3696969180, isqrt = 60802 (60802^2 = 3696883204,
+    # 60803^2 = 3697004809), cos_w = floor(60803 / 2) = 30401,
+    # P = floor(122794982400 / 21955) = 5593030 (remainder 8750),
+    # depth = floor((5593030 * 30401 + 4194304) / 8388608)
+    # = floor(170037899334 / 8388608) = 20270,
+    # horiz = floor((5593030 * 12227 + 4194304) / 8388608)
+    # = floor(68390172114 / 8388608) = 8152 (8388608 * 8152 = 68383932416).
+    detail = ranging.depth_detail(76800, 16384, 21955)
+    assert (detail.sin_w, detail.cos_w, detail.path) == (12227, 30401, 5593030)
+    assert ranging.depth(76800, 16384, 21955) == (20270, 8152)
+    assert ranging.depth(76800, -16384, 21955) == (20270, -8152)
+
+    # sigma = -32768, n = 16384: sin_w = min(32767, floor((2^30 + 16384) / 32768))
+    # = min(32767, 32768) = 32767, 4 * 32767^2 = 4294705156,
+    # 2^32 - 4294705156 = 262140, isqrt = 511, cos_w = floor(512 / 2) = 256
+    # (the floor of the old rule gave 255). W = 256: depth =
+    # floor((24982 * 256 + 4194304) / 8388608) = floor(10589696 / 8388608) = 1,
+    # horiz = -floor((24982 * 32767 + 4194304) / 8388608)
+    # = -floor(822779498 / 8388608) = -98.
+    detail = ranging.depth_detail(256, -32768, 16384)
+    assert (detail.sin_w, detail.cos_w) == (32767, 256)
+    assert ranging.depth(256, -32768, 16384) == (1, -98)
+
+    # Rounding half up of sin_w: n = 16384 gives sin_w = floor((2 |sigma| + 1) / 2),
+    # which is |sigma| for every sigma, so sigma = 1 gives 1. With n = 32768
+    # (2.0), sigma = 1 gives floor(65536 / 65536) = 1 and sigma = 3 gives
+    # floor((98304 + 32768) / 65536) = 2 (1.5 rounded up).
+    assert ranging.depth_detail(256, 1, 16384).sin_w == 1
+    assert ranging.depth_detail(256, 1, 32768).sin_w == 1
+    assert ranging.depth_detail(256, 3, 32768).sin_w == 2
+    # cos_w rounded: sin_w = 16384 (sigma 16384, n 16384): 4 * 16384^2 = 2^30,
+    # isqrt(3221225472) = 56755 (56755^2 = 3221130025, 56756^2 = 3221243536),
+    # cos_w = floor(56756 / 2) = 28378; sqrt(2^30 - 2^28) = 28377.93.
+    assert ranging.depth_detail(256, 16384, 16384).cos_w == 28378
+
+    # W = 2^18 - 1, n = 16384: P = floor(419138607699 / 16384) = 25582190,
+    # depth = floor(25582190 / 256 + 1/2) = 99930, held at 65535. sigma 32767
+    # gives sin_w = floor((2 * 32767 + 1) / 2) = 32767 and a horizontal offset
+    # of about 99927, held at 32767.
+    assert ranging.depth(262143, 0, 16384) == (65535, 0)
+    assert ranging.depth(262143, 32767, 16384)[1] == 32767
+    assert ranging.depth(262143, -32767, 16384)[1] == -32767
+    assert ranging.depth(0, 12345, 21955) == (0, 0)
+
+    try:
+        ranging.depth(256, 0, 0)
+    except ValueError:
+        pass
+    else:
+        raise AssertionError("GROUP_INDEX 0 accepted")
+
+
+def test_depth_float64():
+    # Requirement: |fixed - float64| <= 2 mm over 0 to 30 degrees, n 1.33 to
+    # 1.36 and depth 0 to 60 m. The float64 depth takes the quantized W, sigma
+    # and n, so only the arithmetic of section 5.6 is measured. The horizontal
+    # offset has no figure of its own and is printed only.
+    sample_mm = 299792458000.0 / (2 * 1.536e9)
+    worst = (0.0, None)
+    worst_horiz = 0.0
+    over = 0
+    checked = 0
+    for angle in np.linspace(0.0, 30.0, 121):
+        sigma = min(32767, int(round(math.sin(math.radians(angle)) * 32768)))
+        for n_q in np.linspace(21791, 22282, 12).round().astype(int):
+            n_real = n_q / 16384
+            sin_water = sigma / 32768 / n_real
+            cos_water = math.sqrt(1.0 - sin_water ** 2)
+            w_top = int(60000 / cos_water * n_real / sample_mm * 256)
+            for w_q in np.linspace(0, w_top, 151).round().astype(int):
+                path = w_q / 256 * sample_mm / n_real
+                for sign in (1, -1):
+                    depth_mm, horiz_mm = ranging.depth(int(w_q), sign * sigma, int(n_q))
+                    error = abs(depth_mm - path * cos_water)
+                    worst_horiz = max(worst_horiz, abs(horiz_mm - sign * path * sin_water))
+                    over += error > 2.0
+                    checked += 1
+                    if error > worst[0]:
+                        worst = (error, (round(float(angle), 2), int(n_q), int(w_q)))
+    print(f"  depth: {checked} points, {over} above 2 mm, worst {worst[0]:.3f} mm at"
+          f" (degrees, n, W) = {worst[1]}; horizontal worst {worst_horiz:.3f} mm")
+    assert worst[0] <= 2.0, f"depth error {worst[0]:.3f} mm above 2 mm at {worst[1]}"
+
+
+# ------------------------------------------------------------------------------
+# Nav tag FIFO (section 7)
+# ------------------------------------------------------------------------------
+def beat(tag, sine):
+    return (sine & 0xFFFF) << 16 | tag & 0xFFFF | 0xDEAD_BEEF << 32
+
+
+def test_nav_match():
+    nav = ranging.NavMatcher()
+    for tag, sine in ((5, 100), (6, 200), (7, 300)):
+        taken, _ = nav.step(True, beat(tag, sine))
+        assert taken
+    # Shot 6: tag 5 is earlier and dropped, tag 6 is taken with sine 200.
+    _, match = nav.step(False, 0, match_seq=6)
+    assert not match.stale and match.sine == 200 and len(match.dropped) == 1
+    assert [b & 0xFFFF for b in nav.fifo] == [7]
+    # Shot 8: tag 7 dropped, FIFO empty: stale with the latest sine 200.
+    _, match = nav.step(False, 0, match_seq=8)
+    assert match.stale and match.sine == 200 and not nav.fifo
+    # Shot 9 with tag 10 at the head: (9 - 10) mod 2^16 = 65535 is not earlier,
+    # so the beat stays and the shot is stale.
+    nav.step(True, beat(10, -300))
+    _, match = nav.step(False, 0, match_seq=9)
+    assert match.stale and match.sine == 200 and len(nav.fifo) == 1
+    # Shot 10 takes it; the negative sine comes back signed.
+    _, match = nav.step(False, 0, match_seq=10)
+    assert not match.stale and match.sine == -300 and nav.latest == -300
+
+
+def test_nav_wrap_and_window():
+    nav = ranging.NavMatcher()
+    for tag in (0xFFFE, 0xFFFF, 0x0000, 0x0001):
+        nav.step(True, beat(tag, tag & 0x7FFF))
+    # Shot 0x10001 has tag 1: differences 3, 2, 1 drop three beats, then equal.
+    _, match = nav.step(False, 0, match_seq=0x10001)
+    assert not match.stale and len(match.dropped) == 3 and match.sine == 1
+
+    # Difference 32767 is earlier (dropped), 32768 is not (kept, stale).
+    nav = ranging.NavMatcher()
+    nav.step(True, beat(0, 11))
+    _, match = nav.step(False, 0, match_seq=32767)
+    assert match.stale and len(match.dropped) == 1 and not nav.fifo
+    nav.step(True, beat(0, 11))
+    _, match = nav.step(False, 0, match_seq=32768)
+    assert match.stale and not match.dropped and len(nav.fifo) == 1
+    assert match.sine == 0  # nothing matched since reset
+
+
+def test_nav_timing():
+    # Gate ends in E = 100, match in 102. A beat taken in 101 counts.
+    nav = ranging.NavMatcher()
+    stream = ranging.NavStream([(101, beat(3, 77))])
+    results = {}
+    for cycle in range(95, 106):
+        tvalid, data = stream.offer(cycle)
+        taken, match = nav.step(tvalid, data, match_seq=3 if cycle == 102 else None)
+        if taken:
+            stream.accept(cycle)
+        if match:
+            results[cycle] = match
+    assert stream.taken == [(101, 101, beat(3, 77))]
+    assert not results[102].stale and results[102].sine == 77
+
+    # A beat offered in E + 2 comes too late: the shot is stale, the beat stays.
+    nav = ranging.NavMatcher()
+    stream = ranging.NavStream([(102, beat(3, 77))])
+    for cycle in range(95, 106):
+        tvalid, data = stream.offer(cycle)
+        taken, match = nav.step(tvalid, data, match_seq=3 if cycle == 102 else None)
+        if taken:
+            stream.accept(cycle)
+        if match:
+            results[cycle] = match
+    assert results[102].stale and results[102].sine == 0
+    assert [b & 0xFFFF for b in nav.fifo] == [3]
+
+    # One beat a cycle: three beats offered in cycle 0 are taken in 0, 1 and 2.
+    nav = ranging.NavMatcher()
+    stream = ranging.NavStream([(0, beat(1, 1)), (0, beat(2, 2)), (0, beat(3, 3))])
+    for cycle in range(5):
+        tvalid, data = stream.offer(cycle)
+        taken, _ = nav.step(tvalid, data)
+        if taken:
+            stream.accept(cycle)
+    assert [entry[1] for entry in stream.taken] == [0, 1, 2]
+
+
+def test_nav_full_and_flush():
+    nav = ranging.NavMatcher()
+    stream = ranging.NavStream([(0, beat(tag, tag)) for tag in range(20)])
+    taken_cycles = []
+    for cycle in range(20):
+        tvalid, data = stream.offer(cycle)
+        # Shot 0 is matched in cycle 17, which frees one place.
+        taken, _ = nav.step(tvalid, data, match_seq=0 if cycle == 17 else None)
+        if taken:
+            stream.accept(cycle)
+            taken_cycles.append(cycle)
+    # 16 beats in 0..15; full in 16 and 17 (room before the pop), taken again in 18.
+    assert taken_cycles == list(range(16)) + [18]
+    assert len(nav.fifo) == 16 and not nav.tready
+
+    # Flush empties the FIFO, a beat in the flush cycle goes with it, and the
+    # latest sine stays.
+    assert nav.latest == 0
+    _, match = nav.step(False, 0, match_seq=1)
+    assert match.sine == 1 and nav.latest == 1
+    taken, _ = nav.step(True, beat(40, 9), flush=True)
+    assert taken and not nav.fifo and nav.latest == 1
+    nav.reset()
+    assert not nav.fifo and nav.latest == 0 and nav.tready
+
+
+# ------------------------------------------------------------------------------
+# Gate tracker (section 5.7)
+# ------------------------------------------------------------------------------
+def test_tracker():
+    tracker = ranging.Tracker()
+    assert tracker.value is None and tracker.source(True, 256) == 256
+    target = 256 * 40
+    # p = 12830: e = floor(2590 / 256) = 10, value 1000 + 10.
+    assert tracker.final_record(True, 12830, 1000, target, 64, 8) == 1010
+    assert tracker.source(True, 256) == 1010 and tracker.source(False, 256) == 256
+    # p = target - 1: e = floor(-1 / 256) = -1.
+    assert tracker.final_record(True, target - 1, 1000, target, 64, 8) == 999
+    # e = 100 held at 64; e = -40 held at -16.
+    assert tracker.final_record(True, target + 25600, 1000, target, 64, 8) == 1064
+    assert tracker.final_record(True, 0, 1000, target, 16, 8) == 984
+    # Value held at 0 and 65535.
+    assert tracker.final_record(True, 0, 10, target, 64, 8) == 0
+    assert tracker.final_record(True, target + 2560, 65530, target, 64, 8) == 65535
+    # Target above 2^16 samples (20-bit Q12.8): p = 0, target 0xFFFFF, e = -4096 held at -64.
+    assert tracker.final_record(True, 0, 5000, 0xFFFFF, 64, 8) == 4936
+
+    # Misses: TRACK_HOLD 3 drops the value at the third miss in a row, and a
+    # surface clears the count.
+    tracker = ranging.Tracker()
+    tracker.final_record(True, target, 500, target, 64, 3)
+    tracker.final_record(False, 0, 0, target, 64, 3)
+    tracker.final_record(False, 0, 0, target, 64, 3)
+    assert tracker.value == 500
+    tracker.final_record(True, target + 256, 500, target, 64, 3)
+    assert tracker.value == 501 and tracker.misses == 0
+    tracker.final_record(False, 0, 0, target, 64, 3)
+    tracker.final_record(False, 0, 0, target, 64, 3)
+    assert tracker.value == 501
+    tracker.final_record(False, 0, 0, target, 64, 3)
+    assert tracker.value is None and tracker.source(True, 256) == 256
+
+    # TRACK_HOLD 0 and 1 both drop at the first miss.
+    for hold in (0, 1):
+        tracker = ranging.Tracker()
+        tracker.final_record(True, target, 700, target, 64, hold)
+        tracker.final_record(False, 0, 0, target, 64, hold)
+        assert tracker.value is None
+
+    tracker = ranging.Tracker()
+    tracker.final_record(True, target, 700, target, 64, 8)
+    tracker.reset()
+    assert tracker.value is None and tracker.misses == 0
+
+
+# ------------------------------------------------------------------------------
+# Bottom to depth
+# ------------------------------------------------------------------------------
+def test_bottom_to_depth():
+    # The DR-9 gate gives water_path 12998. With sigma 0 and n 16384:
+    # P = floor(12998 * 1598893 / 16384) = floor(20782411214 / 16384) = 1268457,
+    # depth = floor((1268457 * 32768 + 2^22) / 2^23) = floor(1268457 / 256 + 1/2) = 4955.
+    assert ranging.depth(12998, 0, 16384) == (4955, 0)
+
+
+# Failing checks that stay in, with the reason. A listed check that passes is
+# reported, so that the list is kept true.
+KNOWN_ISSUES = {}
+
+
+def main():
+    tests = [(name, item) for name, item in globals().items()
+             if name.startswith("test_") and callable(item)]
+    failed = []
+    for name, item in tests:
+        try:
+            item()
+        except AssertionError as error:
+            known = KNOWN_ISSUES.get(name)
+            status = f"known issue ({known})" if known else "FAIL"
+            print(f"{name}: {status}: {error}")
+            if not known:
+                failed.append(name)
+            continue
+        if name in KNOWN_ISSUES:
+            print(f"{name}: pass, but listed as a known issue")
+            failed.append(name)
+        else:
+            print(f"{name}: pass")
+    print(f"{len(tests)} tests, {len(failed)} unexpected results")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
