@@ -327,6 +327,11 @@ def register_program(ops, setting, table):
     for word in range(regs.TABLE_WORDS):
         ops.write(regs.GAIN_TABLE + 4 * word,
                   int(table[2 * word]) | int(table[2 * word + 1]) << 16)
+    # The bottom search reads the decay table whenever a surface is found, so
+    # it is loaded too. These cases measure the surface, and an empty table
+    # leaves the residual equal to the filtered green lane.
+    for word in range(regs.TABLE_WORDS):
+        ops.write(regs.DECAY_TABLE + 4 * word, 0)
     for address, value in setting.items():
         ops.write(address, value)
     ops.write(regs.CTRL, regs.CTRL_COMMIT)
