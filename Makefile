@@ -94,15 +94,25 @@ test-verilator:
 # record dumps are removed first so that a failed run cannot reuse them.
 ACCURACY_CASES := accuracy_large accuracy_small dr7_symmetric_large dr7_symmetric_small \
                   accuracy_green_large accuracy_green_small
+BOTTOM_CASES   := bottom_accuracy_large bottom_accuracy_small bottom_weak_n64_large \
+                  bottom_weak_n16_small bottom_clipped_large bottom_clipped_small \
+                  bottom_shallow_large bottom_shallow_small bottom_gate_end_large \
+                  bottom_gate_end_small bottom_backscatter_large bottom_backscatter_small
 
 accuracy:
-	rm -f $(ACCURACY_CASES:%=$(BUILD_DIR)/sim/%.records)
+	rm -f $(ACCURACY_CASES:%=$(BUILD_DIR)/sim/%.records) $(BOTTOM_CASES:%=$(BUILD_DIR)/sim/%.records)
 	status=0; \
 	$(PYTHON) dv/scripts/run_tests.py --sim $(SIM) -j $(JOBS) \
-	  --filter '^($(subst $(SPACE),|,$(ACCURACY_CASES)))$$' --no-known-issues || status=1; \
+	  --filter '^($(subst $(SPACE),|,$(strip $(ACCURACY_CASES) $(BOTTOM_CASES))))$$' \
+	  --no-known-issues || status=1; \
 	for case in $(ACCURACY_CASES); do \
 	  echo "=== $$case"; \
 	  $(PYTHON) dv/model/accuracy.py $(BUILD_DIR)/sim/$$case.records \
+	    dv/tests/cases/$$case/truth.txt || status=1; \
+	done; \
+	for case in $(BOTTOM_CASES); do \
+	  echo "=== $$case"; \
+	  $(PYTHON) dv/model/bottom_accuracy.py $(BUILD_DIR)/sim/$$case.records \
 	    dv/tests/cases/$$case/truth.txt || status=1; \
 	done; \
 	exit $$status
