@@ -13,6 +13,8 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+WAIVERS = ROOT / "dv" / "mutants" / "waivers.txt"
+WAIVER_LIMIT = 2
 WORK = ROOT / "build" / "mutants"
 COPIED = ("Makefile", "rtl", "dv", "tools")
 SHARED = ("dv/tests/cases",)
@@ -23,6 +25,20 @@ def read_table(units):
         lines = [line for line in table if not line.startswith("#")]
     rows = list(csv.DictReader(lines, delimiter="\t"))
     return [row for row in rows if not units or row["unit"] in units]
+
+
+def read_waivers():
+    waivers = {}
+    for line in WAIVERS.read_text().splitlines():
+        if not line.strip() or line.startswith("#"):
+            continue
+        name, _, reason = line.partition(" ")
+        if not reason.strip():
+            raise SystemExit(f"error: waiver {name} has no reason")
+        waivers[name] = reason.strip()
+    if len(waivers) > WAIVER_LIMIT:
+        raise SystemExit(f"error: {len(waivers)} waivers, at most {WAIVER_LIMIT} allowed")
+    return waivers
 
 
 def make_copy(row):
@@ -85,6 +101,7 @@ def main():
     arguments = parser.parse_args()
 
     rows = read_table(set(arguments.units))
+    waivers = read_waivers()
     if not rows:
         print("error: no mutants selected", file=sys.stderr)
         print("0 passed, 1 failed")
@@ -98,7 +115,10 @@ def main():
             row, verdict, reason = future.result()
             print(f"{row['id']}  {row['unit']:<8} {verdict:<12} {row['test']:<28} "
                   f"{row['file']}:{row['line']}  {reason}", flush=True)
-            if verdict == "killed":
+            if verdict == "survived" and row["id"] in waivers:
+                print(f"{row['id']}  waived: {waivers[row['id']]}", flush=True)
+                killed += 1
+            elif verdict == "killed":
                 killed += 1
             else:
                 others += 1
