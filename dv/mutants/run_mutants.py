@@ -66,7 +66,11 @@ def apply(row, work):
     lines = path.read_text().split("\n")
     number = int(row["line"])
     if number > len(lines) or lines[number - 1] != row["old"]:
-        return "line gone"
+        # A line that only moved is found by its text, when it is unique
+        matches = [index for index, line in enumerate(lines) if line == row["old"]]
+        if len(matches) != 1:
+            return "line gone"
+        number = matches[0] + 1
     lines[number - 1] = row["new"]
     path.write_text("\n".join(lines))
     return None
