@@ -48,7 +48,7 @@ SPACE := $(subst ,, )
 
 require = test -f $(1) || { echo "error: $(1) is missing" >&2; exit 1; }
 
-.PHONY: all lint elab test test-verilator synth accuracy mutants clean
+.PHONY: all lint elab test test-verilator synth accuracy range-accuracy mutants clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -115,6 +115,18 @@ accuracy:
 	  $(PYTHON) dv/model/bottom_accuracy.py $(BUILD_DIR)/sim/$$case.records \
 	    dv/tests/cases/$$case/truth.txt || status=1; \
 	done; \
+	exit $$status
+
+# Depth and horizontal offset against float64 over the vector set of the range
+# unit testbench; the run fails above 2 mm and the worst errors are printed.
+RANGE_LOG := $(BUILD_DIR)/sim/$(SIM)/large/tb_range/logs/range_accuracy.1.log
+
+range-accuracy:
+	rm -f $(RANGE_LOG)
+	status=0; \
+	$(PYTHON) dv/scripts/run_tests.py --sim $(SIM) -j $(JOBS) --filter '^range_accuracy$$' \
+	  --no-known-issues || status=1; \
+	grep -h 'worst' $(RANGE_LOG) || status=1; \
 	exit $$status
 
 # ------------------------------------------------------------------------------
