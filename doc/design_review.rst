@@ -1,0 +1,84 @@
+==========================================================
+Sliders-LRP Waveform and Ranging Processor: Design Review
+==========================================================
+
+1 Findings
+==========
+
+The architecture was reviewed before design by reviewers who had no part in
+it, working concrete cases through the plan. A second reading of the plan
+against the requirements added findings DR-9 to DR-14. Every finding below
+held, and the fix is in the interface specification. The findings, their
+fixes and the tests or runs that cover them are given in the following
+table. The tests named are in the test list, and the unit testbenches run
+with them.
+
+====== ======== ============================================= ============================================= ==================================
+Id     Severity Failing case                                  Fix                                           Covered by
+====== ======== ============================================= ============================================= ==================================
+DR-1   High     Tables loaded into bank 1 and committed. A    A swap-pending bit per table, set by writes   ``axil_protocol_*`` (both windows,
+                later settings-only commit swaps both tables  to the inactive bank. A commit swaps only     pending and bank bits),
+                back to bank 0, which was never written. A    pending tables. STATUS shows each bank.       ``shallow_*`` (settings-only
+                gain-only update brings back an old decay                                                   commit keeps the decay bank),
+                table.                                                                                      ``table_keep_*``
+DR-2   High     500 kHz with a delay of 1,200 cycles or more. Nav beats carry the low 16 bits of the        ``nav_in_air_*`` (a sine per shot,
+                The latest nav beat at gate open belongs to a sequence number, matched through a tag FIFO   a missing and a late beat),
+                later shot, so depth uses the wrong angle and at the end of each gate. No match is          ``range_*`` unit testbench
+                no flag is set.                               NAV_STALE.
+DR-3   High     The green surface is decided when its run     The surface is the maximum within a window of ``bottom_*`` unit testbench,
+                falls below threshold. Backscatter above      at most 32 bins after the crossing. The green ``bottom_basic_*``,
+                threshold or a clipped plateau lets the       lane reaches the bottom detector through a    ``bottom_backscatter_*``
+                bottom pass before the surface exists.        fixed delay line, and blanking counts from
+                Bottoms from 1.5 m to 6 m are lost.           the start bin.
+DR-4   Medium   Tracking with N = 64, or N = 1 with three     The next delay is the measured record's own   ``tracker_n1_*``,
+                pulses in air. Each record adds a step before delay plus its limited surface error. Delays  ``tracker_n4_*``, ``range_*`` unit
+                the last one was applied, so the gate         are bound late, when the shot is next in      testbench
+                overshoots and rings.                         line.
+DR-5   Medium   Limits committed in mid-sequence with the     A commit takes effect at the next sequence    ``commit_refused_*``,
+                delay already latched mix gates far apart. A  start. Each shot-queue entry copies its       ``commit_timing_*``,
+                T0 decision in the commit cycle places an old placement settings at its trigger.            ``reconfig_gain_*``
+                shot with new settings.
+DR-6   Medium   ENABLE cleared with shots in air, then        While disabled and idle, a pending commit     ``axil_protocol_*``,
+                COMMIT. No trigger comes for step 1, so       completes both steps, checked every cycle.    ``commit_disabled_*``
+                COMMIT_BUSY never clears.
+DR-7   Medium   A symmetric 24-tap template centres at tap    A programmed per-lane offset corrects every   ``dr7_symmetric_*`` (``make
+                11.5, so every position is half a bin early,  fitted position.                              accuracy``)
+                against a 0.25-sample RMS target.
+DR-8   Medium   The residual crosses the bottom threshold     Runs separated by fewer than 4 bins below     ``bottom_*`` unit testbench (two
+                twice in one beat, so two candidates close in threshold merge, so one candidate closes per  and three narrow runs in one beat)
+                one cycle.                                    beat at most, besides the gate's end.
+DR-9   High     The NIR lane finds the surface, the green     The bottom search starts from the reported    ``bottom_*`` unit testbench,
+                surface is below threshold, and the bottom is surface, moved into the green lane by the     ``bottom_basic_*`` (NIR start over
+                taken as the green surface. The bottom is     lane offsets. The green surface is only the   a weak green surface)
+                blanked and the depth lost.                   fallback.
+DR-10  High     Triggers while disabled are seen by the nav   The block gives the sequence number of every  ``seq_output_*``,
+                computer but not counted, so its tags run     counted trigger on ``shot_seq_number`` for    ``nav_disable_*``
+                ahead and every later record uses another     the nav computer's tags. The tag FIFO is
+                shot's geometry without a flag.               emptied while disabled and idle.
+DR-11  High     The laser is not locked to the sample clock.  The T0 fractions of the contributing shots    ``accum_n4_*`` (random T0 phases),
+                A 64-shot record ranged with the last shot's  are summed, and an N-shot record uses their   ``accum_n16_small``,
+                T0 fraction alone has an RMS error of about   mean.                                         ``accum_n64_large``
+                0.29 sample before noise.
+DR-12  Medium   A deferred last shot at N = 1 adds zero and   At N = 1 a deferred shot streams its own      ``deferred_n1_*``,
+                gives an empty record. At N > 1 its record is samples with its own placed delay. An N-shot  ``accum_deferred_*``
+                ranged from its deferred placement, 40        record is ranged from the sequence's bound
+                samples off.                                  delay.
+DR-13  Medium   Settings written after COMMIT, before the     From the COMMIT write until step 1, setting   ``commit_refused_*``,
+                next k = 0 trigger, go into the staged copy   writes are refused with SLVERR. CTRL stays    ``axil_protocol_*``
+                with the committed ones, a mixture software   writable.
+                never committed.
+DR-14  Medium   The shallow flag compares the green return's  The width for the flag counts residual bins   ``bottom_*`` unit testbench,
+                width before decay subtraction. In turbid     above the bottom threshold inside the         ``shallow_*``
+                water the backscatter stays above threshold   blanking, after decay subtraction.
+                for about 160 bins, so no limit separates a
+                merged return from a resolved bottom.
+====== ======== ============================================= ============================================= ==================================
+
+2 Budgets
+=========
+
+The reviewers recomputed and confirmed these budgets: 640 of the 768 cycles
+of a 500 kHz shot period for a large-build gate and its spacing, sums that
+stay below 2^19, one access per cycle on each accumulator bank with an odd
+read-to-write latency, the memory sizes, and a post-gate latency below 128
+cycles with the bottom delay line included.
