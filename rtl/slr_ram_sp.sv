@@ -67,8 +67,7 @@ module slr_ram_sp #(
       end
     end
 
-    // rdata holds the last word read until the next read, as the macro
-    // models do, because the table reader relies on it.
+    // Read data, held until the next read
     always_ff @(posedge clk) begin
       if (ce && !we) begin
         rdata_q <= memory_q[addr];
@@ -87,11 +86,14 @@ module slr_ram_sp #(
     logic [MACRO_ADDR_W-1:0] addr_macro;
     logic [  TILE_WIDTH-1:0] wdata_tile;
     logic [        ROWS-1:0] row_ce;
+    logic [       WIDTH-1:0] rdata_macro;
+    logic                    read_last_q;
+    logic [       WIDTH-1:0] rdata_hold_q;
 
     // UNUSEDSIGNAL is waived, because the top columns of the last macro are
     // never read.
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [  TILE_WIDTH-1:0] rdata_tile [ROW_SLOTS];
+    logic [  TILE_WIDTH-1:0] rdata_tile   [ROW_SLOTS];
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign addr_full  = FULL_ADDR_W'(addr);
@@ -161,11 +163,31 @@ module slr_ram_sp #(
         end
       end
 
-      assign rdata = rdata_tile[read_row_q][WIDTH-1:0];
+      assign rdata_macro = rdata_tile[read_row_q][WIDTH-1:0];
 
     end else begin : g_single_row
-      assign rdata = rdata_tile[0][WIDTH-1:0];
+      assign rdata_macro = rdata_tile[0][WIDTH-1:0];
     end
+
+    // --------------------------------------------------------------------------
+    // Read hold
+    // --------------------------------------------------------------------------
+
+    // The macros change rd_out after a write or an idle cycle, so rdata is the
+    // macro output only in the cycle after a read and the held word otherwise.
+    // read_last_q is not reset, because it follows ce every cycle and rdata
+    // has no defined value before the first read.
+    always_ff @(posedge clk) begin
+      read_last_q <= ce && !we;
+    end
+
+    always_ff @(posedge clk) begin
+      if (read_last_q) begin
+        rdata_hold_q <= rdata_macro;
+      end
+    end
+
+    assign rdata = read_last_q ? rdata_macro : rdata_hold_q;
   end
 
 endmodule

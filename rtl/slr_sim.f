@@ -15,3 +15,4 @@ rtl/chk/slr_surf_chk.sv
 rtl/chk/slr_bottom_chk.sv
 rtl/chk/slr_range_chk.sv
 rtl/chk/slr_regs_chk.sv
+rtl/chk/slr_ram_sp_chk.sv

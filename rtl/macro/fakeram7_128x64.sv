@@ -12,6 +12,8 @@ module fakeram7_128x64 (
     output logic [63:0] rd_out
 );
 
+  // The platform has no behavioural model of this macro, so it takes the
+  // rules of the other fakeram models.
   slr_fakeram_model #(
       .WORDS(128),
       .WIDTH(64)

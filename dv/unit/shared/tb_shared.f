@@ -13,6 +13,7 @@ rtl/chk/slr_fifo_chk.sv
 rtl/chk/slr_div_chk.sv
 rtl/chk/slr_sqrt_chk.sv
 rtl/chk/slr_table_rd_chk.sv
+rtl/chk/slr_ram_sp_chk.sv
 dv/unit/shared/tb_shared_pkg.sv
 dv/unit/shared/tb_shared_div.sv
 dv/unit/shared/tb_shared_sqrt.sv
