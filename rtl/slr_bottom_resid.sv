@@ -23,16 +23,14 @@ module slr_bottom_resid
     output resid_beat_t                                     resid_cand_beat_s4
 );
 
-  // The amplitude is split at bit 12, so no partial product is wider than
-  // 12 x 16. The next stage adds the high product to the low one without its
-  // 12 low bits, and the 4 bits left of the 16-bit fraction are dropped
-  // after the sum.
-  localparam int unsigned SPLIT_W = AMP_SPLIT_W;
-  localparam int unsigned AMP_HIGH_W = AMP_W - SPLIT_W;
-  localparam int unsigned LOW_PROD_W = SPLIT_W + TABLE_W;
-  localparam int unsigned HIGH_PROD_W = AMP_HIGH_W + TABLE_W;
-  localparam int unsigned SCALED_SUM_W = HIGH_PROD_W + 1;
-  localparam int unsigned SUM_SHIFT = DECAY_SHIFT - SPLIT_W;
+  // The amplitude is cut into slices of 8 bits, so no product is wider than
+  // 8 x 16. The lowest slice product adds only its bits above the slice
+  // width, because no other product reaches below that bit, and the rest of
+  // the 16-bit fraction is dropped after the sum.
+  localparam int unsigned AMP_SLICES = (AMP_W + PROD_SLICE_W - 1) / PROD_SLICE_W;
+  localparam int unsigned SLICE_PROD_W = PROD_SLICE_W + TABLE_W;
+  localparam int unsigned SCALED_SUM_W = AMP_W + TABLE_W - PROD_SLICE_W;
+  localparam int unsigned SUM_SHIFT = DECAY_SHIFT - PROD_SLICE_W;
   localparam int unsigned COMPARE_W = THRESHOLD_W + 1;
 
   typedef struct packed {
@@ -44,19 +42,22 @@ module slr_bottom_resid
     logic [BEAT_SAMPLES-1:0] region;
   } tag_t;
 
-  logic [             3:1]                   valid_q;
-  tag_t                                      tag_in;
-  logic [BEAT_SAMPLES-1:0]                   past_start;
-  logic [BEAT_SAMPLES-1:0]                   past_blank;
-  tag_t [             3:1]                   tag_q;
+  logic [             3:1]                                     valid_q;
+  tag_t                                                        tag_in;
+  logic [BEAT_SAMPLES-1:0]                                     past_start;
+  logic [BEAT_SAMPLES-1:0]                                     past_blank;
+  tag_t [             3:1]                                     tag_q;
 
-  logic [BEAT_SAMPLES-1:0][      FILT_W-1:0] sample_s1;
-  logic [BEAT_SAMPLES-1:0][      FILT_W-1:0] sample_s2;
-  logic [BEAT_SAMPLES-1:0][  LOW_PROD_W-1:0] low_prod_s1;
-  logic [BEAT_SAMPLES-1:0][ HIGH_PROD_W-1:0] high_prod_s1;
-  logic [BEAT_SAMPLES-1:0][SCALED_SUM_W-1:0] scaled_sum;
-  logic [BEAT_SAMPLES-1:0][       AMP_W-1:0] scaled_s2;
-  logic [BEAT_SAMPLES-1:0][     RESID_W-1:0] resid_s3;
+  logic [BEAT_SAMPLES-1:0][      FILT_W-1:0]                   sample_s1;
+  logic [BEAT_SAMPLES-1:0][      FILT_W-1:0]                   sample_s2;
+  logic [BEAT_SAMPLES-1:0][  AMP_SLICES-1:0][PROD_SLICE_W-1:0] amp_slice;
+  logic [BEAT_SAMPLES-1:0][  AMP_SLICES-1:0][SLICE_PROD_W-1:0] slice_prod_s1;
+  // The low bits of the sum lie below the 16-bit fraction
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [BEAT_SAMPLES-1:0][SCALED_SUM_W-1:0]                   scaled_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [BEAT_SAMPLES-1:0][       AMP_W-1:0]                   scaled_s2;
+  logic [BEAT_SAMPLES-1:0][     RESID_W-1:0]                   resid_s3;
 
   // --------------------------------------------------------------------------
   // Search masks
@@ -103,14 +104,20 @@ module slr_bottom_resid
   // Stage 1: amplitude times decay
   // --------------------------------------------------------------------------
 
+  always_comb begin
+    for (int slot = 0; slot < BEAT_SAMPLES; slot++) begin
+      amp_slice[slot] = (AMP_SLICES * PROD_SLICE_W)'(line_resid_amp[slot]);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (line_resid_valid) begin
       sample_s1 <= line_resid_sample;
       for (int slot = 0; slot < BEAT_SAMPLES; slot++) begin
-        low_prod_s1[slot]  <= LOW_PROD_W'(line_resid_amp[slot][SPLIT_W-1:0])
-                              * LOW_PROD_W'(table_resid_decay[slot]);
-        high_prod_s1[slot] <= HIGH_PROD_W'(line_resid_amp[slot][AMP_W-1:SPLIT_W])
-                              * HIGH_PROD_W'(table_resid_decay[slot]);
+        for (int slice = 0; slice < AMP_SLICES; slice++) begin
+          slice_prod_s1[slot][slice] <= SLICE_PROD_W'(amp_slice[slot][slice])
+                                        * SLICE_PROD_W'(table_resid_decay[slot]);
+        end
       end
     end
   end
@@ -122,8 +129,11 @@ module slr_bottom_resid
   // The quotient is below A, so it fits the amplitude width
   always_comb begin
     for (int slot = 0; slot < BEAT_SAMPLES; slot++) begin
-      scaled_sum[slot] = SCALED_SUM_W'(high_prod_s1[slot])
-                         + SCALED_SUM_W'(low_prod_s1[slot][LOW_PROD_W-1:SPLIT_W]);
+      scaled_sum[slot] = SCALED_SUM_W'(slice_prod_s1[slot][0][SLICE_PROD_W-1:PROD_SLICE_W]);
+      for (int slice = 1; slice < AMP_SLICES; slice++) begin
+        scaled_sum[slot] = scaled_sum[slot] + (SCALED_SUM_W'(slice_prod_s1[slot][slice])
+                                              << ((slice - 1) * PROD_SLICE_W));
+      end
     end
   end
 

@@ -16,40 +16,45 @@ module slr_bottom_thr
     output logic [BEAT_SAMPLES-1:0][THRESHOLD_W-1:0] thr_resid_threshold_s4
 );
 
-  // Each product is split at bit 12 of its wide operand, where its fraction
-  // is dropped, so no partial product is wider than 12 x 16. The next stage
-  // adds the high product to the bits of the low one above the fraction.
-  localparam int unsigned SPLIT_W = THRESHOLD_SHIFT;
-  localparam int unsigned NOISE_HIGH_W = LANE_NOISE_W - SPLIT_W;
-  localparam int unsigned SCALED_HIGH_W = NOISE_GAIN_W - SPLIT_W;
-  localparam int unsigned NOISE_LOW_PROD_W = SPLIT_W + GAIN_W;
-  localparam int unsigned NOISE_HIGH_PROD_W = NOISE_HIGH_W + GAIN_W;
-  localparam int unsigned SCALED_LOW_PROD_W = SPLIT_W + FACTOR_W;
-  localparam int unsigned SCALED_HIGH_PROD_W = SCALED_HIGH_W + FACTOR_W;
+  // The noise and the scaled noise are cut into slices of 8 bits, so no
+  // product is wider than 8 x 16. The lowest slice product adds only its
+  // bits above the slice width, because no other product reaches below that
+  // bit, and the rest of the 12-bit fraction is dropped after the sum.
+  localparam int unsigned NOISE_SLICES = (LANE_NOISE_W + PROD_SLICE_W - 1) / PROD_SLICE_W;
+  localparam int unsigned SCALED_SLICES = (NOISE_GAIN_W + PROD_SLICE_W - 1) / PROD_SLICE_W;
+  localparam int unsigned NOISE_PROD_W = PROD_SLICE_W + GAIN_W;
+  localparam int unsigned SCALED_PROD_W = PROD_SLICE_W + FACTOR_W;
+  localparam int unsigned NOISE_GAIN_SUM_W = LANE_NOISE_W + GAIN_W - PROD_SLICE_W;
+  localparam int unsigned THRESHOLD_SUM_W = NOISE_GAIN_W + FACTOR_W - PROD_SLICE_W;
+  localparam int unsigned SUM_SHIFT = THRESHOLD_SHIFT - PROD_SLICE_W;
 
-  logic [THRESHOLD_STAGES-2:0]                         valid_q;
-  logic [    BEAT_SAMPLES-1:0][  NOISE_LOW_PROD_W-1:0] noise_low_prod_s1;
-  logic [    BEAT_SAMPLES-1:0][ NOISE_HIGH_PROD_W-1:0] noise_high_prod_s1;
-  logic [    BEAT_SAMPLES-1:0][      NOISE_GAIN_W-1:0] scaled_s2;
-  logic [    BEAT_SAMPLES-1:0][ SCALED_LOW_PROD_W-1:0] scaled_low_prod_s3;
-  logic [    BEAT_SAMPLES-1:0][SCALED_HIGH_PROD_W-1:0] scaled_high_prod_s3;
+  logic [THRESHOLD_STAGES-2:0]                                          valid_q;
+  logic [    BEAT_SAMPLES-1:0][    NOISE_SLICES-1:0][ PROD_SLICE_W-1:0] noise_slice;
+  logic [    BEAT_SAMPLES-1:0][   SCALED_SLICES-1:0][ PROD_SLICE_W-1:0] scaled_slice;
+  logic [    BEAT_SAMPLES-1:0][    NOISE_SLICES-1:0][ NOISE_PROD_W-1:0] noise_prod_s1;
+  logic [    BEAT_SAMPLES-1:0][   SCALED_SLICES-1:0][SCALED_PROD_W-1:0] scaled_prod_s3;
+  // The low bits of the sums lie below the 12-bit fraction
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [    BEAT_SAMPLES-1:0][NOISE_GAIN_SUM_W-1:0]                    noise_gain_sum;
+  logic [    BEAT_SAMPLES-1:0][ THRESHOLD_SUM_W-1:0]                    threshold_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [    BEAT_SAMPLES-1:0][    NOISE_GAIN_W-1:0]                    scaled_s2;
 
   // Noise and factor are fixed for a gate. Each product has its own copy of
   // the factor and each bin its own copy of the noise, so that no bit drives
   // more than one multiplier, and dont_touch keeps the copies apart.
   (* dont_touch = "true" *)
-  logic [    BEAT_SAMPLES-1:0][      LANE_NOISE_W-1:0] noise_q;
+  logic [    BEAT_SAMPLES-1:0][    LANE_NOISE_W-1:0]                    noise_q;
   (* dont_touch = "true" *)
-  logic [    BEAT_SAMPLES-1:0][          FACTOR_W-1:0] factor_low_q;
-  (* dont_touch = "true" *)
-  logic [    BEAT_SAMPLES-1:0][          FACTOR_W-1:0] factor_high_q;
+  logic [    BEAT_SAMPLES-1:0][   SCALED_SLICES-1:0][     FACTOR_W-1:0] factor_q;
 
   always_ff @(posedge clk) begin
     if (line_thr_start) begin
       for (int slot = 0; slot < BEAT_SAMPLES; slot++) begin
-        noise_q[slot]       <= mfilt_thr_noise;
-        factor_low_q[slot]  <= regs_thr_factor;
-        factor_high_q[slot] <= regs_thr_factor;
+        noise_q[slot] <= mfilt_thr_noise;
+        for (int slice = 0; slice < SCALED_SLICES; slice++) begin
+          factor_q[slot][slice] <= regs_thr_factor;
+        end
       end
     end
   end
@@ -66,13 +71,29 @@ module slr_bottom_thr
   // Noise times gain
   // --------------------------------------------------------------------------
 
+  always_comb begin
+    for (int slot = 0; slot < BEAT_SAMPLES; slot++) begin
+      noise_slice[slot] = (NOISE_SLICES * PROD_SLICE_W)'(noise_q[slot]);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (line_thr_valid) begin
       for (int slot = 0; slot < BEAT_SAMPLES; slot++) begin
-        noise_low_prod_s1[slot]  <= NOISE_LOW_PROD_W'(noise_q[slot][SPLIT_W-1:0])
-                                    * NOISE_LOW_PROD_W'(line_thr_gain[slot]);
-        noise_high_prod_s1[slot] <= NOISE_HIGH_PROD_W'(noise_q[slot][LANE_NOISE_W-1:SPLIT_W])
-                                    * NOISE_HIGH_PROD_W'(line_thr_gain[slot]);
+        for (int slice = 0; slice < NOISE_SLICES; slice++) begin
+          noise_prod_s1[slot][slice] <= NOISE_PROD_W'(noise_slice[slot][slice])
+                                        * NOISE_PROD_W'(line_thr_gain[slot]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < BEAT_SAMPLES; slot++) begin
+      noise_gain_sum[slot] = NOISE_GAIN_SUM_W'(noise_prod_s1[slot][0][NOISE_PROD_W-1:PROD_SLICE_W]);
+      for (int slice = 1; slice < NOISE_SLICES; slice++) begin
+        noise_gain_sum[slot] = noise_gain_sum[slot] + (NOISE_GAIN_SUM_W'(noise_prod_s1[slot][slice])
+                                                      << ((slice - 1) * PROD_SLICE_W));
       end
     end
   end
@@ -80,8 +101,7 @@ module slr_bottom_thr
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
       for (int slot = 0; slot < BEAT_SAMPLES; slot++) begin
-        scaled_s2[slot] <= NOISE_GAIN_W'(noise_high_prod_s1[slot])
-                           + NOISE_GAIN_W'(noise_low_prod_s1[slot][NOISE_LOW_PROD_W-1:SPLIT_W]);
+        scaled_s2[slot] <= NOISE_GAIN_W'(noise_gain_sum[slot] >> SUM_SHIFT);
       end
     end
   end
@@ -90,13 +110,29 @@ module slr_bottom_thr
   // Scaled noise times factor
   // --------------------------------------------------------------------------
 
+  always_comb begin
+    for (int slot = 0; slot < BEAT_SAMPLES; slot++) begin
+      scaled_slice[slot] = (SCALED_SLICES * PROD_SLICE_W)'(scaled_s2[slot]);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
       for (int slot = 0; slot < BEAT_SAMPLES; slot++) begin
-        scaled_low_prod_s3[slot]  <= SCALED_LOW_PROD_W'(scaled_s2[slot][SPLIT_W-1:0])
-                                     * SCALED_LOW_PROD_W'(factor_low_q[slot]);
-        scaled_high_prod_s3[slot] <= SCALED_HIGH_PROD_W'(scaled_s2[slot][NOISE_GAIN_W-1:SPLIT_W])
-                                     * SCALED_HIGH_PROD_W'(factor_high_q[slot]);
+        for (int slice = 0; slice < SCALED_SLICES; slice++) begin
+          scaled_prod_s3[slot][slice] <= SCALED_PROD_W'(scaled_slice[slot][slice])
+                                         * SCALED_PROD_W'(factor_q[slot][slice]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < BEAT_SAMPLES; slot++) begin
+      threshold_sum[slot] = THRESHOLD_SUM_W'(scaled_prod_s3[slot][0][SCALED_PROD_W-1:PROD_SLICE_W]);
+      for (int slice = 1; slice < SCALED_SLICES; slice++) begin
+        threshold_sum[slot] = threshold_sum[slot] + (THRESHOLD_SUM_W'(scaled_prod_s3[slot][slice])
+                                                    << ((slice - 1) * PROD_SLICE_W));
       end
     end
   end
@@ -104,8 +140,7 @@ module slr_bottom_thr
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
       for (int slot = 0; slot < BEAT_SAMPLES; slot++) begin
-        thr_resid_threshold_s4[slot] <= THRESHOLD_W'(scaled_high_prod_s3[slot])
-            + THRESHOLD_W'(scaled_low_prod_s3[slot][SCALED_LOW_PROD_W-1:SPLIT_W]);
+        thr_resid_threshold_s4[slot] <= THRESHOLD_W'(threshold_sum[slot] >> SUM_SHIFT);
       end
     end
   end

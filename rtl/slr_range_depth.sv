@@ -25,24 +25,26 @@ module slr_range_depth
 );
 
   // verilog_format: off
-  localparam int unsigned WATER_HIGH_W     = WATER_PATH_W - PART_W;
-  localparam int unsigned QUOT_HIGH_W      = SNELL_QUOTIENT_W - PART_W;
-  localparam int unsigned QUOT_SUM_W       = PATH_PRODUCT_W - PART_W;
-  localparam int unsigned DEPTH_PART_W     = PART_W + WATER_COS_W;
-  localparam int unsigned DEPTH_SUM_W      = DEPTH_PART_W + 1;
-  localparam int unsigned HORIZ_PART_W     = PART_W + WATER_SIN_W;
-  localparam int unsigned HORIZ_TOP_W      = HORIZ_PATH_W - 2 * PART_W;
-  localparam int unsigned HORIZ_TOP_PART_W = HORIZ_TOP_W + WATER_SIN_W;
-  localparam int unsigned HORIZ_SUM_W      = HORIZ_PART_W + 1;
-  localparam int unsigned HORIZ_HIGH_W     = HORIZ_TOP_PART_W + 1;
+  localparam int unsigned WATER_SLICES     = (WATER_PATH_W + SLICE_W - 1) / SLICE_W;
+  localparam int unsigned QUOT_LOW_W       = REM_W;
+  localparam int unsigned QUOT_HIGH_W      = SNELL_QUOTIENT_W - QUOT_LOW_W;
+  localparam int unsigned REM_PROD_W       = SLICE_W + REM_W;
+  localparam int unsigned QUOT_PROD_W      = SLICE_W + QUOT_LOW_W;
+  localparam int unsigned QUOT_HIGH_PROD_W = SLICE_W + QUOT_HIGH_W;
+  localparam int unsigned DEPTH_SLICES     = (DEPTH_PATH_W + SLICE_W - 1) / SLICE_W;
+  localparam int unsigned HORIZ_SLICES     = (HORIZ_PATH_W + SLICE_W - 1) / SLICE_W;
+  localparam int unsigned DEPTH_PROD_W     = SLICE_W + WATER_COS_W;
+  localparam int unsigned HORIZ_PROD_W     = SLICE_W + WATER_SIN_W;
+  localparam int unsigned DEPTH_SUM_W      = DEPTH_PATH_W + WATER_COS_W + 1;
+  localparam int unsigned HORIZ_SUM_W      = HORIZ_PATH_W + WATER_SIN_W + 1;
+  localparam int unsigned DEPTH_ROUND_W    = DEPTH_SUM_W - ROUND_SHIFT;
+  localparam int unsigned HORIZ_ROUND_W    = HORIZ_SUM_W - ROUND_SHIFT;
   localparam int unsigned HORIZ_MAG_W      = MM_W - 1;
   // verilog_format: on
 
-  // floor((x + 2^(ROUND_SHIFT-1)) / 2^ROUND_SHIFT) taken on x / 2^PART_W,
-  // whose dropped low bits cannot carry into the result
-  localparam int unsigned SUM_SHIFT = ROUND_SHIFT - PART_W;
-  localparam logic [DEPTH_SUM_W-1:0] DEPTH_HALF = DEPTH_SUM_W'(1) << (SUM_SHIFT - 1);
-  localparam logic [HORIZ_SUM_W-1:0] HORIZ_HALF = HORIZ_SUM_W'(1) << (SUM_SHIFT - 1);
+  // floor((x + 2^(ROUND_SHIFT-1)) / 2^ROUND_SHIFT)
+  localparam logic [DEPTH_SUM_W-1:0] DEPTH_HALF = DEPTH_SUM_W'(1) << (ROUND_SHIFT - 1);
+  localparam logic [HORIZ_SUM_W-1:0] HORIZ_HALF = HORIZ_SUM_W'(1) << (ROUND_SHIFT - 1);
   localparam logic [MM_W-1:0] DEPTH_MAX = '1;
   localparam logic [HORIZ_MAG_W-1:0] HORIZ_MAX = '1;
 
@@ -52,7 +54,16 @@ module slr_range_depth
 
   logic                    valid_s1;
   logic                    found_s1;
-  logic [WATER_PATH_W-1:0] water_s1;
+
+  // One copy of the water path for the remainder products, one for the
+  // products with the low quotient bits and one for those with the high
+  // quotient bits. dont_touch keeps the copies apart.
+  (* dont_touch = "true" *)
+  logic [WATER_PATH_W-1:0] water_rem_s1;
+  (* dont_touch = "true" *)
+  logic [WATER_PATH_W-1:0] water_quot_s1;
+  (* dont_touch = "true" *)
+  logic [WATER_PATH_W-1:0] water_high_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -64,27 +75,29 @@ module slr_range_depth
 
   always_ff @(posedge clk) begin
     if (bottom_range_valid) begin
-      found_s1 <= bottom_range_result.found;
-      water_s1 <= bottom_range_result.water_path;
+      found_s1      <= bottom_range_result.found;
+      water_rem_s1  <= bottom_range_result.water_path;
+      water_quot_s1 <= bottom_range_result.water_path;
+      water_high_s1 <= bottom_range_result.water_path;
     end
   end
 
   // --------------------------------------------------------------------------
-  // Stage 2: partial products of W x r and W x q
+  // Stage 2: slice products of W x r and W x q
   // --------------------------------------------------------------------------
 
-  logic                                     valid_s2;
-  logic                                     found_s2;
-  logic [                       PART_W-1:0] water_low;
-  logic [                 WATER_HIGH_W-1:0] water_high;
-  logic [                 PART_W+REM_W-1:0] rem_low_s2;
-  logic [           WATER_HIGH_W+REM_W-1:0] rem_high_s2;
-  logic [                     2*PART_W-1:0] quot_low_s2;
-  logic [           PART_W+QUOT_HIGH_W-1:0] quot_mid_s2;
-  logic [WATER_HIGH_W+SNELL_QUOTIENT_W-1:0] quot_high_s2;
+  logic                                          valid_s2;
+  logic                                          found_s2;
+  logic [WATER_SLICES-1:0][         SLICE_W-1:0] rem_water;
+  logic [WATER_SLICES-1:0][         SLICE_W-1:0] quot_water;
+  logic [WATER_SLICES-1:0][         SLICE_W-1:0] high_water;
+  logic [WATER_SLICES-1:0][      REM_PROD_W-1:0] rem_prod_s2;
+  logic [WATER_SLICES-1:0][     QUOT_PROD_W-1:0] quot_prod_s2;
+  logic [WATER_SLICES-1:0][QUOT_HIGH_PROD_W-1:0] quot_high_s2;
 
-  assign water_low  = water_s1[PART_W-1:0];
-  assign water_high = water_s1[WATER_PATH_W-1:PART_W];
+  assign rem_water  = (WATER_SLICES * SLICE_W)'(water_rem_s1);
+  assign quot_water = (WATER_SLICES * SLICE_W)'(water_quot_s1);
+  assign high_water = (WATER_SLICES * SLICE_W)'(water_high_s1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -96,12 +109,13 @@ module slr_range_depth
 
   always_ff @(posedge clk) begin
     if (valid_s1) begin
-      found_s2     <= found_s1;
-      rem_low_s2   <= water_low * snell_depth_remainder;
-      rem_high_s2  <= water_high * snell_depth_remainder;
-      quot_low_s2  <= water_low * snell_depth_quotient[PART_W-1:0];
-      quot_mid_s2  <= water_low * snell_depth_quotient[SNELL_QUOTIENT_W-1:PART_W];
-      quot_high_s2 <= water_high * snell_depth_quotient;
+      found_s2 <= found_s1;
+      for (int slice = 0; slice < WATER_SLICES; slice++) begin
+        rem_prod_s2[slice] <= rem_water[slice] * snell_depth_remainder;
+        quot_prod_s2[slice] <= quot_water[slice] * snell_depth_quotient[QUOT_LOW_W-1:0];
+        quot_high_s2[slice] <= high_water[slice]
+                               * snell_depth_quotient[SNELL_QUOTIENT_W-1:QUOT_LOW_W];
+      end
     end
   end
 
@@ -112,12 +126,20 @@ module slr_range_depth
   // W x q is held from here to the divider output; the unit holds one gate
   logic                       valid_s3;
   logic                       found_s3;
+  logic [PATH_DIVIDEND_W-1:0] dividend;
+  logic [ PATH_PRODUCT_W-1:0] product;
   logic [PATH_DIVIDEND_W-1:0] dividend_s3;
   logic [ PATH_PRODUCT_W-1:0] product_q;
-  logic [     QUOT_SUM_W-1:0] quot_sum;
 
-  assign quot_sum = QUOT_SUM_W'(quot_low_s2[2*PART_W-1:PART_W]) + QUOT_SUM_W'(quot_mid_s2)
-                  + QUOT_SUM_W'(quot_high_s2);
+  always_comb begin
+    dividend = '0;
+    product  = '0;
+    for (int slice = 0; slice < WATER_SLICES; slice++) begin
+      dividend = dividend + (PATH_DIVIDEND_W'(rem_prod_s2[slice]) << (slice * SLICE_W));
+      product  = product + (PATH_PRODUCT_W'(quot_prod_s2[slice]) << (slice * SLICE_W))
+               + (PATH_PRODUCT_W'(quot_high_s2[slice]) << (slice * SLICE_W + QUOT_LOW_W));
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -130,8 +152,8 @@ module slr_range_depth
   always_ff @(posedge clk) begin
     if (valid_s2) begin
       found_s3    <= found_s2;
-      dividend_s3 <= PATH_DIVIDEND_W'(rem_low_s2) + {rem_high_s2, PART_W'(0)};
-      product_q   <= {quot_sum, quot_low_s2[PART_W-1:0]};
+      dividend_s3 <= dividend;
+      product_q   <= product;
     end
   end
 
@@ -180,30 +202,20 @@ module slr_range_depth
   end
 
   // --------------------------------------------------------------------------
-  // Stage 5: path held and multiplied by the cosine and the sine
+  // Stage 5: path held, cosine and sine taken
   // --------------------------------------------------------------------------
 
-  logic                           valid_s5;
-  logic                           found_s5;
-  logic [       DEPTH_PATH_W-1:0] depth_path;
-  logic [       HORIZ_PATH_W-1:0] horiz_path;
-  // The low bits of the low products lie below the rounding point
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [       DEPTH_PART_W-1:0] depth_low;
-  logic [       HORIZ_PART_W-1:0] horiz_low;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [       DEPTH_PART_W-1:0] depth_high_s5;
-  logic [DEPTH_PART_W-PART_W-1:0] depth_low_s5;
-  logic [HORIZ_PART_W-PART_W-1:0] horiz_low_s5;
-  logic [       HORIZ_PART_W-1:0] horiz_mid_s5;
-  logic [   HORIZ_TOP_PART_W-1:0] horiz_top_s5;
+  logic                                     valid_s5;
+  logic                                     found_s5;
+  logic [DEPTH_SLICES-1:0][    SLICE_W-1:0] depth_path_s5;
+  logic [HORIZ_SLICES-1:0][    SLICE_W-1:0] horiz_path_s5;
 
-  assign depth_path = (path_s4[PATH_W-1:DEPTH_PATH_W] != '0) ? '1 : path_s4[DEPTH_PATH_W-1:0];
-  assign horiz_path = (path_s4[PATH_W-1:HORIZ_PATH_W] != '0) ? '1 : path_s4[HORIZ_PATH_W-1:0];
-
-  // Only the bits above PART_W of the low products reach the sums
-  assign depth_low  = depth_path[PART_W-1:0] * snell_depth_cos;
-  assign horiz_low  = horiz_path[PART_W-1:0] * snell_depth_sin;
+  // One copy of the cosine and the sine per slice product, so a bit of
+  // either drives one multiplier. dont_touch keeps the copies apart.
+  (* dont_touch = "true" *)
+  logic [DEPTH_SLICES-1:0][WATER_COS_W-1:0] cos_s5;
+  (* dont_touch = "true" *)
+  logic [HORIZ_SLICES-1:0][WATER_SIN_W-1:0] sin_s5;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -215,32 +227,29 @@ module slr_range_depth
 
   always_ff @(posedge clk) begin
     if (valid_s4) begin
-      found_s5      <= found_s4;
-      depth_high_s5 <= depth_path[2*PART_W-1:PART_W] * snell_depth_cos;
-      depth_low_s5  <= depth_low[DEPTH_PART_W-1:PART_W];
-      horiz_low_s5  <= horiz_low[HORIZ_PART_W-1:PART_W];
-      horiz_mid_s5  <= horiz_path[2*PART_W-1:PART_W] * snell_depth_sin;
-      horiz_top_s5  <= horiz_path[HORIZ_PATH_W-1:2*PART_W] * snell_depth_sin;
+      found_s5 <= found_s4;
+      depth_path_s5 <= (path_s4[PATH_W-1:DEPTH_PATH_W] != '0) ? '1
+                       : (DEPTH_SLICES * SLICE_W)'(path_s4[DEPTH_PATH_W-1:0]);
+      horiz_path_s5 <= (path_s4[PATH_W-1:HORIZ_PATH_W] != '0)
+                       ? (HORIZ_SLICES * SLICE_W)'({HORIZ_PATH_W{1'b1}})
+                       : (HORIZ_SLICES * SLICE_W)'(path_s4[HORIZ_PATH_W-1:0]);
+      for (int slice = 0; slice < DEPTH_SLICES; slice++) begin
+        cos_s5[slice] <= snell_depth_cos;
+      end
+      for (int slice = 0; slice < HORIZ_SLICES; slice++) begin
+        sin_s5[slice] <= snell_depth_sin;
+      end
     end
   end
 
   // --------------------------------------------------------------------------
-  // Stage 6: product sums with the rounding half
+  // Stage 6: slice products of P x cosine and P x sine
   // --------------------------------------------------------------------------
 
-  logic                             valid_s6;
-  logic                             found_s6;
-  // The bits below the rounding shift are dropped
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [          DEPTH_SUM_W-1:0] depth_sum;
-  logic [          HORIZ_SUM_W-1:0] horiz_sum;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [DEPTH_SUM_W-SUM_SHIFT-1:0] depth_sum_s6;
-  logic [HORIZ_SUM_W-SUM_SHIFT-1:0] horiz_sum_s6;
-  logic [     HORIZ_TOP_PART_W-1:0] horiz_top_s6;
-
-  assign depth_sum = DEPTH_SUM_W'(depth_high_s5) + DEPTH_SUM_W'(depth_low_s5) + DEPTH_HALF;
-  assign horiz_sum = HORIZ_SUM_W'(horiz_mid_s5) + HORIZ_SUM_W'(horiz_low_s5) + HORIZ_HALF;
+  logic                                      valid_s6;
+  logic                                      found_s6;
+  logic [DEPTH_SLICES-1:0][DEPTH_PROD_W-1:0] depth_prod_s6;
+  logic [HORIZ_SLICES-1:0][HORIZ_PROD_W-1:0] horiz_prod_s6;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -250,29 +259,42 @@ module slr_range_depth
     end
   end
 
-  // The rounding shift drops SUM_SHIFT bits
   always_ff @(posedge clk) begin
     if (valid_s5) begin
-      found_s6     <= found_s5;
-      depth_sum_s6 <= depth_sum[DEPTH_SUM_W-1:SUM_SHIFT];
-      horiz_sum_s6 <= horiz_sum[HORIZ_SUM_W-1:SUM_SHIFT];
-      horiz_top_s6 <= horiz_top_s5;
+      found_s6 <= found_s5;
+      for (int slice = 0; slice < DEPTH_SLICES; slice++) begin
+        depth_prod_s6[slice] <= depth_path_s5[slice] * cos_s5[slice];
+      end
+      for (int slice = 0; slice < HORIZ_SLICES; slice++) begin
+        horiz_prod_s6[slice] <= horiz_path_s5[slice] * sin_s5[slice];
+      end
     end
   end
 
   // --------------------------------------------------------------------------
-  // Stage 7: depth saturation and the upper offset sum
+  // Stage 7: product sums with the rounding half
   // --------------------------------------------------------------------------
 
-  // horiz_sum_s6 holds the offset sum from bit SUM_SHIFT, and the top
-  // product adds at bit PART_W
-  localparam int unsigned HORIZ_LOW_W = PART_W - SUM_SHIFT;
+  logic                     valid_s7;
+  logic                     found_s7;
+  // The bits below the rounding shift are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [  DEPTH_SUM_W-1:0] depth_sum;
+  logic [  HORIZ_SUM_W-1:0] horiz_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [DEPTH_ROUND_W-1:0] depth_round_s7;
+  logic [HORIZ_ROUND_W-1:0] horiz_round_s7;
 
-  logic                    valid_s7;
-  logic                    found_s7;
-  logic [        MM_W-1:0] depth_s7;
-  logic [HORIZ_HIGH_W-1:0] horiz_high_s7;
-  logic [ HORIZ_LOW_W-1:0] horiz_low_bits_s7;
+  always_comb begin
+    depth_sum = DEPTH_HALF;
+    for (int slice = 0; slice < DEPTH_SLICES; slice++) begin
+      depth_sum = depth_sum + (DEPTH_SUM_W'(depth_prod_s6[slice]) << (slice * SLICE_W));
+    end
+    horiz_sum = HORIZ_HALF;
+    for (int slice = 0; slice < HORIZ_SLICES; slice++) begin
+      horiz_sum = horiz_sum + (HORIZ_SUM_W'(horiz_prod_s6[slice]) << (slice * SLICE_W));
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -284,43 +306,67 @@ module slr_range_depth
 
   always_ff @(posedge clk) begin
     if (valid_s6) begin
-      found_s7 <= found_s6;
-      depth_s7          <= (depth_sum_s6[DEPTH_SUM_W-SUM_SHIFT-1:MM_W] != '0) ? DEPTH_MAX
-                           : depth_sum_s6[MM_W-1:0];
-      horiz_high_s7     <= HORIZ_HIGH_W'(horiz_top_s6)
-                         + HORIZ_HIGH_W'(horiz_sum_s6[HORIZ_SUM_W-SUM_SHIFT-1:HORIZ_LOW_W]);
-      horiz_low_bits_s7 <= horiz_sum_s6[HORIZ_LOW_W-1:0];
+      found_s7       <= found_s6;
+      depth_round_s7 <= depth_sum[DEPTH_SUM_W-1:ROUND_SHIFT];
+      horiz_round_s7 <= horiz_sum[HORIZ_SUM_W-1:ROUND_SHIFT];
     end
   end
 
   // --------------------------------------------------------------------------
-  // Stage 8: offset saturation, sign and result
+  // Stage 8: saturation, sign and nav flag taken
   // --------------------------------------------------------------------------
 
-  // horiz_high_s7 holds bits PART_W and up of the offset sum
-  localparam int unsigned HORIZ_KEEP_W = HORIZ_MAG_W + SUM_SHIFT - PART_W;
-
-  logic [HORIZ_MAG_W-1:0] horiz_magnitude;
-  logic signed [MM_W-1:0] horiz_signed;
-
-  assign horiz_magnitude = (horiz_high_s7[HORIZ_HIGH_W-1:HORIZ_KEEP_W] != '0) ? HORIZ_MAX
-                           : {horiz_high_s7[HORIZ_KEEP_W-1:0], horiz_low_bits_s7};
-  assign horiz_signed = snell_depth_negative ? -signed'(MM_W'(horiz_magnitude))
-                                             : signed'(MM_W'(horiz_magnitude));
+  // Sign and stale flag are taken with valid_s7, where the range checker
+  // tests that the nav match is done
+  logic                   valid_s8;
+  logic                   found_s8;
+  logic                   negative_s8;
+  logic                   stale_s8;
+  logic [       MM_W-1:0] depth_s8;
+  logic [HORIZ_MAG_W-1:0] horiz_magnitude_s8;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      range_regs_valid <= 1'b0;
+      valid_s8 <= 1'b0;
     end else begin
-      range_regs_valid <= valid_s7;
+      valid_s8 <= valid_s7;
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_s7) begin
-      range_regs_result.nav_stale <= nav_depth_stale;
-      range_regs_result.depth_mm  <= found_s7 ? depth_s7 : '0;
-      range_regs_result.horiz_mm  <= found_s7 ? horiz_signed : '0;
+      found_s8 <= found_s7;
+      negative_s8 <= snell_depth_negative;
+      stale_s8 <= nav_depth_stale;
+      depth_s8           <= (depth_round_s7[DEPTH_ROUND_W-1:MM_W] != '0) ? DEPTH_MAX
+                            : depth_round_s7[MM_W-1:0];
+      horiz_magnitude_s8 <= (horiz_round_s7[HORIZ_ROUND_W-1:HORIZ_MAG_W] != '0) ? HORIZ_MAX
+                            : horiz_round_s7[HORIZ_MAG_W-1:0];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Result
+  // --------------------------------------------------------------------------
+
+  logic signed [MM_W-1:0] horiz_signed;
+
+  assign horiz_signed = negative_s8 ? -signed'(MM_W'(horiz_magnitude_s8))
+                                    : signed'(MM_W'(horiz_magnitude_s8));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      range_regs_valid <= 1'b0;
+    end else begin
+      range_regs_valid <= valid_s8;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s8) begin
+      range_regs_result.nav_stale <= stale_s8;
+      range_regs_result.depth_mm  <= found_s8 ? depth_s8 : '0;
+      range_regs_result.horiz_mm  <= found_s8 ? horiz_signed : '0;
     end
   end
 

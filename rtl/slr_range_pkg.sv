@@ -63,7 +63,9 @@ package slr_range_pkg;
   // that is not 0.
   localparam int unsigned DEPTH_PATH_W = 32;
   localparam int unsigned HORIZ_PATH_W = 38;
-  localparam int unsigned PART_W = 16;
+  // Products are formed on slices of the water path and the path, so no
+  // multiplier is wider than 8 x 16
+  localparam int unsigned SLICE_W = 8;
   // Fraction bits of the path (Q.8) times a Q1.15 term
   localparam int unsigned ROUND_SHIFT = FRAC_W + TRIG_FRAC_W;
 

@@ -17,41 +17,49 @@ module slr_surf_thr
     output logic [        BINS-1:0][ THR_W-1:0] thr_surf_threshold_s5
 );
 
-  // Each product is split at bit 12 of its wide operand, where its fraction
-  // is dropped, so no partial product is wider than 12 x 16. The next stage
-  // adds the high product to the bits of the low one above the fraction.
-  localparam int unsigned SPLIT_W = THR_SHIFT;
-  localparam int unsigned NOISE_HIGH_W = LANE_NOISE_W - SPLIT_W;
-  localparam int unsigned SCALED_HIGH_W = NOISE_GAIN_W - SPLIT_W;
-  localparam int unsigned NOISE_LOW_PROD_W = SPLIT_W + GAIN_W;
-  localparam int unsigned NOISE_HIGH_PROD_W = NOISE_HIGH_W + GAIN_W;
-  localparam int unsigned SCALED_LOW_PROD_W = SPLIT_W + FACTOR_W;
-  localparam int unsigned SCALED_HIGH_PROD_W = SCALED_HIGH_W + FACTOR_W;
+  // The noise and the scaled noise are cut into slices of 8 bits, so no
+  // product is wider than 8 x 16. The lowest slice product adds only its
+  // bits above the slice width, because no other product reaches below that
+  // bit, and the rest of the 12-bit fraction is dropped after the sum.
+  localparam int unsigned SLICE_W = 8;
+  localparam int unsigned NOISE_SLICES = (LANE_NOISE_W + SLICE_W - 1) / SLICE_W;
+  localparam int unsigned SCALED_SLICES = (NOISE_GAIN_W + SLICE_W - 1) / SLICE_W;
+  localparam int unsigned NOISE_PROD_W = SLICE_W + GAIN_W;
+  localparam int unsigned SCALED_PROD_W = SLICE_W + FACTOR_W;
+  localparam int unsigned NOISE_GAIN_SUM_W = LANE_NOISE_W + GAIN_W - SLICE_W;
+  localparam int unsigned THR_SUM_W = NOISE_GAIN_W + FACTOR_W - SLICE_W;
+  localparam int unsigned SUM_SHIFT = THR_SHIFT - SLICE_W;
 
   if (THR_STAGES != 5) begin : g_bad_stages
     $error("slr_surf_thr: the threshold is built in 5 stages, not %0d", THR_STAGES);
   end
 
-  logic [THR_STAGES-2:0]                         valid_q;
+  logic [THR_STAGES-2:0] valid_q;
 
-  logic [      BINS-1:0][            GAIN_W-1:0] gain_s1;
-  logic [      BINS-1:0][  NOISE_LOW_PROD_W-1:0] noise_low_prod_s2;
-  logic [      BINS-1:0][ NOISE_HIGH_PROD_W-1:0] noise_high_prod_s2;
-  logic [      BINS-1:0][      NOISE_GAIN_W-1:0] scaled_s3;
-  logic [      BINS-1:0][ SCALED_LOW_PROD_W-1:0] scaled_low_prod_s4;
-  logic [      BINS-1:0][SCALED_HIGH_PROD_W-1:0] scaled_high_prod_s4;
+  logic [BINS-1:0][GAIN_W-1:0] gain_s1;
+  logic [BINS-1:0][NOISE_SLICES-1:0][SLICE_W-1:0] noise_slice;
+  logic [BINS-1:0][NOISE_SLICES-1:0][NOISE_PROD_W-1:0] noise_prod_s2;
+  logic [BINS-1:0][NOISE_GAIN_W-1:0] scaled_s3;
+  logic [BINS-1:0][SCALED_SLICES-1:0][SLICE_W-1:0] scaled_slice;
+  logic [BINS-1:0][SCALED_SLICES-1:0][SCALED_PROD_W-1:0] scaled_prod_s4;
+  // The low bits of the sums lie below the 12-bit fraction
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [BINS-1:0][NOISE_GAIN_SUM_W-1:0] noise_gain_sum;
+  logic [BINS-1:0][THR_SUM_W-1:0] thr_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Each bin carries its own copy of the noise and the factor, so a bit of
-  // either drives the multipliers of one bin. dont_touch stops synthesis
-  // from joining the equal copies back into one high fan-out register.
+  // Each bin carries its own copy of the noise and the factor, and each
+  // slice product its own copy of the factor, so a bit of either drives one
+  // multiplier. dont_touch stops synthesis from joining the equal copies
+  // back into one high fan-out register.
   (* dont_touch = "true" *)
-  logic [      BINS-1:0][      LANE_NOISE_W-1:0] noise_s1;
+  logic [BINS-1:0][LANE_NOISE_W-1:0] noise_s1;
   (* dont_touch = "true" *)
-  logic [      BINS-1:0][          FACTOR_W-1:0] factor_s1;
+  logic [BINS-1:0][FACTOR_W-1:0] factor_s1;
   (* dont_touch = "true" *)
-  logic [      BINS-1:0][          FACTOR_W-1:0] factor_s2;
+  logic [BINS-1:0][FACTOR_W-1:0] factor_s2;
   (* dont_touch = "true" *)
-  logic [      BINS-1:0][          FACTOR_W-1:0] factor_s3;
+  logic [BINS-1:0][SCALED_SLICES-1:0][FACTOR_W-1:0] factor_s3;
 
   // --------------------------------------------------------------------------
   // Stage valids
@@ -85,24 +93,41 @@ module slr_surf_thr
   // Noise times gain
   // --------------------------------------------------------------------------
 
+  always_comb begin
+    for (int b = 0; b < BINS; b++) begin
+      noise_slice[b] = (NOISE_SLICES * SLICE_W)'(noise_s1[b]);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
       factor_s2 <= factor_s1;
       for (int b = 0; b < BINS; b++) begin
-        noise_low_prod_s2[b]  <= NOISE_LOW_PROD_W'(noise_s1[b][SPLIT_W-1:0])
-                                 * NOISE_LOW_PROD_W'(gain_s1[b]);
-        noise_high_prod_s2[b] <= NOISE_HIGH_PROD_W'(noise_s1[b][LANE_NOISE_W-1:SPLIT_W])
-                                 * NOISE_HIGH_PROD_W'(gain_s1[b]);
+        for (int slice = 0; slice < NOISE_SLICES; slice++) begin
+          noise_prod_s2[b][slice] <= NOISE_PROD_W'(noise_slice[b][slice])
+                                     * NOISE_PROD_W'(gain_s1[b]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < BINS; b++) begin
+      noise_gain_sum[b] = NOISE_GAIN_SUM_W'(noise_prod_s2[b][0][NOISE_PROD_W-1:SLICE_W]);
+      for (int slice = 1; slice < NOISE_SLICES; slice++) begin
+        noise_gain_sum[b] = noise_gain_sum[b] + (NOISE_GAIN_SUM_W'(noise_prod_s2[b][slice])
+                                                 << ((slice - 1) * SLICE_W));
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      factor_s3 <= factor_s2;
       for (int b = 0; b < BINS; b++) begin
-        scaled_s3[b] <= (NOISE_GAIN_W'(noise_high_prod_s2[b]) << (SPLIT_W - THR_SHIFT))
-                        + NOISE_GAIN_W'(noise_low_prod_s2[b][NOISE_LOW_PROD_W-1:THR_SHIFT]);
+        scaled_s3[b] <= NOISE_GAIN_W'(noise_gain_sum[b] >> SUM_SHIFT);
+        for (int slice = 0; slice < SCALED_SLICES; slice++) begin
+          factor_s3[b][slice] <= factor_s2[b];
+        end
       end
     end
   end
@@ -111,13 +136,28 @@ module slr_surf_thr
   // Scaled noise times factor
   // --------------------------------------------------------------------------
 
+  always_comb begin
+    for (int b = 0; b < BINS; b++) begin
+      scaled_slice[b] = (SCALED_SLICES * SLICE_W)'(scaled_s3[b]);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
       for (int b = 0; b < BINS; b++) begin
-        scaled_low_prod_s4[b]  <= SCALED_LOW_PROD_W'(scaled_s3[b][SPLIT_W-1:0])
-                                  * SCALED_LOW_PROD_W'(factor_s3[b]);
-        scaled_high_prod_s4[b] <= SCALED_HIGH_PROD_W'(scaled_s3[b][NOISE_GAIN_W-1:SPLIT_W])
-                                  * SCALED_HIGH_PROD_W'(factor_s3[b]);
+        for (int slice = 0; slice < SCALED_SLICES; slice++) begin
+          scaled_prod_s4[b][slice] <= SCALED_PROD_W'(scaled_slice[b][slice])
+                                      * SCALED_PROD_W'(factor_s3[b][slice]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < BINS; b++) begin
+      thr_sum[b] = THR_SUM_W'(scaled_prod_s4[b][0][SCALED_PROD_W-1:SLICE_W]);
+      for (int slice = 1; slice < SCALED_SLICES; slice++) begin
+        thr_sum[b] = thr_sum[b] + (THR_SUM_W'(scaled_prod_s4[b][slice]) << ((slice - 1) * SLICE_W));
       end
     end
   end
@@ -125,8 +165,7 @@ module slr_surf_thr
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
       for (int b = 0; b < BINS; b++) begin
-        thr_surf_threshold_s5[b] <= (THR_W'(scaled_high_prod_s4[b]) << (SPLIT_W - THR_SHIFT))
-                                    + THR_W'(scaled_low_prod_s4[b][SCALED_LOW_PROD_W-1:THR_SHIFT]);
+        thr_surf_threshold_s5[b] <= THR_W'(thr_sum[b] >> SUM_SHIFT);
       end
     end
   end

@@ -59,8 +59,8 @@ module slr_range_chk
 
   // verilog_format: off
   // Bottom result to range result: input register, products, sums, path
-  // divider, then five stages to the output register
-  localparam int unsigned DEPTH_LATENCY    = 3 + PATH_QUOTIENT_W + 1 + 5;
+  // divider, then six stages to the output register
+  localparam int unsigned DEPTH_LATENCY    = 3 + PATH_QUOTIENT_W + 1 + 6;
   // Cycles from the end-of-gate pulse (E + 2) to the last allowed cycle
   localparam int unsigned RESULT_DEADLINE  = 120 - GATE_END_LATENCY;
   localparam int unsigned TRACK_DEADLINE   = TRACK_LATENCY - GATE_END_LATENCY;
