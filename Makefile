@@ -133,7 +133,7 @@ range-accuracy:
 # Mutants
 # ------------------------------------------------------------------------------
 # Units whose own tests pass; each has its share of the mutant table drawn.
-MUTANT_UNITS ?= capture accum gain mfilt surf regs
+MUTANT_UNITS ?= capture accum gain mfilt surf bottom range regs
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py -j $(JOBS) $(MUTANT_UNITS)

@@ -4,8 +4,8 @@
 # ============================================================================
 # Usage: dv/mutants/draw_mutants.sh UNIT TEST
 # Draws the unit's share from allocation.txt with shuf on a fixed seed and
-# appends the rows to mutants.tsv. A unit that already has rows is left
-# alone, so a later draw only adds rows.
+# appends the rows to mutants.tsv. Rows already drawn count toward the share
+# and their lines are skipped, so a later draw only adds rows.
 set -euo pipefail
 
 cd "$(git -C "$(dirname "$0")" rev-parse --show-toplevel)"
@@ -23,10 +23,11 @@ if [ ! -f "$table" ]; then
   } > "$table"
 fi
 
-if awk -F'\t' -v u="$unit" '$2 == u { found = 1 } END { exit !found }' "$table"; then
-  echo "draw_mutants: $unit already drawn" >&2
-  exit 0
-fi
+# Rows already in the table count toward the share, so a later draw only
+# tops a unit up after a row has left the table
+drawn() {
+  awk -F'\t' -v u="$unit" -v c="$1" '$2 == u && $3 == c { n++ } END { print n + 0 }' "$table"
+}
 
 read -r glob control datapath < <(awk -v u="$unit" '$1 == u { print $2, $3, $4 }' $here/allocation.txt)
 [ -n "${glob:-}" ] || { echo "draw_mutants: unit $unit not in allocation.txt" >&2; exit 1; }
@@ -34,7 +35,7 @@ read -r glob control datapath < <(awk -v u="$unit" '$1 == u { print $2, $3, $4 }
 files=$(ls $glob 2>/dev/null || true)
 [ -n "$files" ] || { echo "draw_mutants: no files for $unit" >&2; exit 1; }
 
-next_id=$(awk -F'\t' '$1 ~ /^M[0-9]+$/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 1 }' "$table")
+next_id=$(awk -F'\t' '$1 ~ /^M[0-9]+$/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 1 }' "$table" $here/left.tsv)
 
 # Candidate lines: logic only, no comments, declarations or assertions
 candidates() {
@@ -57,12 +58,16 @@ apply_operator() {
 
 draw_class() {
   local class=$1 count=$2 taken=0 location file line text result
+  count=$((count - $(drawn "$class")))
   [ "$count" -gt 0 ] || return 0
   while IFS= read -r location; do
     file=${location%%:*}
     line=${location#*:}
     line=${line%%:*}
     text=$(sed -n "${line}p" "$file")
+    if awk -F'\t' -v f="$file" -v t="$text" '$4 == f && $7 == t { found = 1 } END { exit !found }' "$table" $here/left.tsv; then
+      continue
+    fi
     if result=$(apply_operator "$class" "$text"); then
       printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$unit" "$class" "$file" "$line" \
         "${result%%$'\t'*}" "$text" "${result#*$'\t'}" "$test" >> "$table"
