@@ -48,7 +48,7 @@ SPACE := $(subst ,, )
 
 require = test -f $(1) || { echo "error: $(1) is missing" >&2; exit 1; }
 
-.PHONY: all lint elab test test-verilator synth accuracy range-accuracy mutants clean
+.PHONY: all lint elab test test-verilator coverage synth accuracy range-accuracy mutants clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -130,6 +130,23 @@ range-accuracy:
 	exit $$status
 
 # ------------------------------------------------------------------------------
+# Coverage
+# ------------------------------------------------------------------------------
+# Line, branch and cover-point coverage of rtl/*.sv in Verilator over the test
+# list. Only passing runs are merged. Old data is removed first so that a
+# failed run cannot leave its data behind.
+COV_DIR := $(BUILD_DIR)/cov
+
+coverage:
+	rm -rf $(COV_DIR)/runs $(COV_DIR)/merged.dat $(COV_DIR)/annotated
+	status=0; \
+	$(PYTHON) dv/scripts/run_tests.py --sim verilator --coverage -j $(JOBS) || status=1; \
+	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/runs/*.dat || status=1; \
+	verilator_coverage --annotate $(COV_DIR)/annotated $(COV_DIR)/merged.dat > /dev/null || status=1; \
+	$(PYTHON) dv/scripts/coverage_report.py $(COV_DIR)/merged.dat || status=1; \
+	exit $$status
+
+# ------------------------------------------------------------------------------
 # Mutants
 # ------------------------------------------------------------------------------
 # Units whose own tests pass; each has its share of the mutant table drawn.
@@ -155,4 +172,4 @@ synth:
 # Housekeeping
 # ------------------------------------------------------------------------------
 clean:
-	rm -rf $(BUILD_DIR)/sim $(BUILD_DIR)/elab $(BUILD_DIR)/synth
+	rm -rf $(BUILD_DIR)/sim $(BUILD_DIR)/elab $(BUILD_DIR)/synth $(BUILD_DIR)/cov

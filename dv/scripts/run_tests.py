@@ -9,6 +9,7 @@ import configparser
 import os
 import re
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
@@ -22,6 +23,7 @@ TESTLIST = ROOT / "dv" / "tests" / "testlist.txt"
 KNOWN_ISSUES = ROOT / "dv" / "tests" / "known_issues.txt"
 SIMULATOR_CONFIG = ROOT / "tools" / "simulators.ini"
 SIM_DIR = ROOT / "build" / "sim"
+COVERAGE_DIR = ROOT / "build" / "cov"
 
 BUILDS = ("large", "small", "reduced", "none")
 SIM_FILE_LIST = "rtl/slr_sim.f"
@@ -52,7 +54,7 @@ class Bench:
         return [f"rtl/slr_{self.build}.f", SIM_FILE_LIST, self.file_list]
 
     def work_dir(self, simulator):
-        return SIM_DIR / simulator / self.build / self.top
+        return simulator.work_root / self.build / self.top
 
 
 @dataclass
@@ -188,6 +190,10 @@ class Simulator:
     name = ""
     errors = None
 
+    @property
+    def work_root(self):
+        return SIM_DIR / self.name
+
     def file_words(self, bench):
         words = []
         for list_name in bench.file_lists:
@@ -199,6 +205,9 @@ class Simulator:
 
     def run_command(self, bench, work, test, seed):
         raise NotImplementedError
+
+    def check_run(self, test, seed, passed):
+        return ""
 
 
 class Verilator(Simulator):
@@ -215,6 +224,44 @@ class Verilator(Simulator):
     def run_command(self, bench, work, test, seed):
         return [str(work / "obj" / bench.top),
                 f"+verilator+seed+{seed}", "+verilator+rand+reset+2", *test.plusargs]
+
+
+class CoverageVerilator(Verilator):
+    """Verilator with line, branch and cover-property counts, one data file a run."""
+    flags = ["--coverage-line", "--coverage-user"]
+    work_root = COVERAGE_DIR / "sim"
+    runs = COVERAGE_DIR / "runs"
+    failed_runs = COVERAGE_DIR / "failed"
+
+    # The record dumps of the test list go to build/sim, which a coverage run
+    # does not otherwise create.
+    def clear(self):
+        for folder in (self.runs, self.failed_runs):
+            shutil.rmtree(folder, ignore_errors=True)
+            folder.mkdir(parents=True)
+        SIM_DIR.mkdir(parents=True, exist_ok=True)
+
+    def data_file(self, test, seed):
+        return self.runs / f"{test.name}.{seed}.dat"
+
+    def compile_command(self, bench, work, jobs):
+        command = super().compile_command(bench, work, jobs)
+        return command[:1] + self.flags + command[1:]
+
+    def run_command(self, bench, work, test, seed):
+        return [*super().run_command(bench, work, test, seed),
+                f"+verilator+coverage+file+{self.data_file(test, seed)}"]
+
+    # The counts of a failed run are set aside so that they are not merged.
+    def check_run(self, test, seed, passed):
+        data = self.data_file(test, seed)
+        if not passed:
+            if data.is_file():
+                data.replace(self.failed_runs / data.name)
+            return ""
+        if not data.is_file():
+            return f"no coverage data in {data.relative_to(ROOT)}"
+        return ""
 
 
 class ConfiguredSimulator(Simulator):
@@ -297,7 +344,7 @@ def execute(command, log_path, timeout):
 
 def compile_bench(simulator, bench, jobs, timeout):
     """Returns None when the bench is ready, else the reason it is not."""
-    work = bench.work_dir(simulator.name)
+    work = bench.work_dir(simulator)
     work.mkdir(parents=True, exist_ok=True)
     log_path = work / "compile.log"
     missing = [name for name in bench.file_lists if not (ROOT / name).is_file()]
@@ -330,11 +377,12 @@ def judge(simulator, status, log_path, timeout):
 
 
 def run_test(simulator, test, seed, timeout):
-    work = test.bench.work_dir(simulator.name)
+    work = test.bench.work_dir(simulator)
     log_path = work / "logs" / f"{test.name}.{seed}.log"
     start = time.monotonic()
     status = execute(simulator.run_command(test.bench, work, test, seed), log_path, timeout)
     reason = judge(simulator, status, log_path, timeout)
+    reason = simulator.check_run(test, seed, not reason) or reason
     return Outcome(test, seed, not reason, reason, log_path, time.monotonic() - start)
 
 
@@ -361,7 +409,15 @@ def parse_arguments(available):
     parser.add_argument("--known-issues", type=Path, default=KNOWN_ISSUES)
     parser.add_argument("--no-known-issues", action="store_true",
                         help="count every failure, listed or not")
-    return parser.parse_args()
+    parser.add_argument("--coverage", action="store_true",
+                        help="Verilator only: build with line, branch and cover-property "
+                             f"coverage in {COVERAGE_DIR.relative_to(ROOT)}/sim and keep the "
+                             f"data of every passing run in {COVERAGE_DIR.relative_to(ROOT)}/runs "
+                             "(emptied first)")
+    arguments = parser.parse_args()
+    if arguments.coverage and arguments.sim != "verilator":
+        parser.error("--coverage needs --sim verilator")
+    return arguments
 
 
 def main():
@@ -372,6 +428,8 @@ def main():
         return 2
     arguments = parse_arguments(available)
     simulator = available[arguments.sim]
+    if arguments.coverage:
+        simulator = CoverageVerilator()
 
     try:
         tests = read_testlist(arguments.testlist.resolve())
@@ -393,6 +451,9 @@ def main():
         print(f"error: no test selected from {arguments.testlist}", file=sys.stderr)
         print("0 passed, 1 failed")
         return 1
+
+    if arguments.coverage:
+        simulator.clear()
 
     jobs = max(1, arguments.jobs)
     print_lock = threading.Lock()
@@ -427,7 +488,7 @@ def main():
         for seed in test.seeds:
             if problem:
                 outcome = Outcome(test, seed, False, problem,
-                                  test.bench.work_dir(simulator.name) / "compile.log")
+                                  test.bench.work_dir(simulator) / "compile.log")
                 outcome.listed = test.name in known
                 report(outcome)
                 outcomes.append(outcome)
