@@ -482,7 +482,10 @@ millimetres per second. Then
 
     horiz_mm = sign(σ) × min(32767, floor((P × sin\ :sub:`w` + 2^22) / 2^23))
 
-A record without a bottom has both fields 0.
+A record without a bottom has both fields 0. The slant range to the surface
+is carried in samples (SURF_RANGE, section 5.4), because the record has no
+room for a second copy in millimetres. One sample of two-way range in air is
+*c* / (2 × 1.536 GHz) = 97.589 mm.
 
 5.7 Gate tracker
 ----------------
