@@ -82,7 +82,7 @@ def run(row, timeout):
     if problem:
         return row, "not run", problem
     command = [sys.executable, "dv/scripts/run_tests.py", "--filter", f"^{row['test']}$",
-               "--no-known-issues", "-j", "1", "--timeout", str(timeout)]
+               "--no-known-issues", "--first-seed", "-j", "1", "--timeout", str(timeout)]
     result = subprocess.run(command, cwd=work, capture_output=True, text=True)
     output = result.stdout + result.stderr
     (work / "run.log").write_text(output)

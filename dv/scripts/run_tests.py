@@ -401,6 +401,8 @@ def parse_arguments(available):
                         help="run only tests whose name matches this regular expression")
     parser.add_argument("--smoke", action="store_true", help="run only tests marked smoke")
     parser.add_argument("--list", action="store_true", help="list the selected tests and stop")
+    parser.add_argument("--first-seed", action="store_true",
+                        help="run each test on the first of its seeds only")
     parser.add_argument("--timeout", type=float, default=1800.0,
                         help="wall-clock limit of one run in seconds (default 1800)")
     parser.add_argument("--compile-timeout", type=float, default=3600.0,
@@ -485,7 +487,7 @@ def main():
             absent = [dut for dut in test.duts if not declares_module(test.bench, dut)]
             if absent:
                 problem = f"module {', '.join(absent)} for the random start state is not in the sources"
-        for seed in test.seeds:
+        for seed in test.seeds[:1] if arguments.first_seed else test.seeds:
             if problem:
                 outcome = Outcome(test, seed, False, problem,
                                   test.bench.work_dir(simulator) / "compile.log")
