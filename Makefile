@@ -48,7 +48,7 @@ SPACE := $(subst ,, )
 
 require = test -f $(1) || { echo "error: $(1) is missing" >&2; exit 1; }
 
-.PHONY: all lint elab test test-verilator coverage synth accuracy range-accuracy mutants clean
+.PHONY: all lint elab test test-verilator coverage formal synth accuracy range-accuracy mutants clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -147,6 +147,14 @@ coverage:
 	exit $$status
 
 # ------------------------------------------------------------------------------
+# Formal
+# ------------------------------------------------------------------------------
+# Unbounded proofs on the reduced build; the script ends with N passed, N failed.
+formal:
+	mkdir -p $(BUILD_DIR)/formal
+	JOBS=$(JOBS) FORMAL_BUILD=$(BUILD_DIR)/formal formal/run_formal.sh 2>&1 | tee $(BUILD_DIR)/formal/formal.log
+
+# ------------------------------------------------------------------------------
 # Mutants
 # ------------------------------------------------------------------------------
 # Units whose own tests pass; each has its share of the mutant table drawn.
@@ -172,4 +180,4 @@ synth:
 # Housekeeping
 # ------------------------------------------------------------------------------
 clean:
-	rm -rf $(BUILD_DIR)/sim $(BUILD_DIR)/elab $(BUILD_DIR)/synth $(BUILD_DIR)/cov
+	rm -rf $(BUILD_DIR)/sim $(BUILD_DIR)/elab $(BUILD_DIR)/synth $(BUILD_DIR)/cov $(BUILD_DIR)/formal
