@@ -82,9 +82,28 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	  2>&1 | tee $(BUILD_DIR)/elab/$*.log
 
 # ------------------------------------------------------------------------------
+# Generated cases
+# ------------------------------------------------------------------------------
+# Case sets too large to commit are written from fixed seeds into build/cases
+# before the tests that read them. Each generator takes --out DIR and runs
+# again when it or any model source changes.
+CASE_DIR        := build/cases
+CASE_GENERATORS :=
+MODEL_SOURCES   := $(wildcard dv/model/*.py)
+CASE_STAMPS      = $(foreach generator,$(CASE_GENERATORS),$(CASE_DIR)/.$(basename $(notdir $(generator))).stamp)
+
+.PHONY: cases
+cases: $(CASE_STAMPS)
+
+$(CASE_DIR)/.%.stamp: dv/model/%.py $(MODEL_SOURCES)
+	mkdir -p $(CASE_DIR)
+	$(PYTHON) $< --out $(CASE_DIR)
+	touch $@
+
+# ------------------------------------------------------------------------------
 # Simulation
 # ------------------------------------------------------------------------------
-test:
+test: cases
 	$(PYTHON) dv/scripts/run_tests.py --sim $(SIM) -j $(JOBS)
 
 test-verilator:
@@ -99,7 +118,7 @@ BOTTOM_CASES   := bottom_accuracy_large bottom_accuracy_small bottom_weak_n64_la
                   bottom_shallow_large bottom_shallow_small bottom_gate_end_large \
                   bottom_gate_end_small bottom_backscatter_large bottom_backscatter_small
 
-accuracy:
+accuracy: cases
 	rm -f $(ACCURACY_CASES:%=$(BUILD_DIR)/sim/%.records) $(BOTTOM_CASES:%=$(BUILD_DIR)/sim/%.records)
 	status=0; \
 	$(PYTHON) dv/scripts/run_tests.py --sim $(SIM) -j $(JOBS) \
@@ -121,7 +140,7 @@ accuracy:
 # unit testbench; the run fails above 2 mm and the worst errors are printed.
 RANGE_LOG := $(BUILD_DIR)/sim/$(SIM)/large/tb_range/logs/range_accuracy.1.log
 
-range-accuracy:
+range-accuracy: cases
 	rm -f $(RANGE_LOG)
 	status=0; \
 	$(PYTHON) dv/scripts/run_tests.py --sim $(SIM) -j $(JOBS) --filter '^range_accuracy$$' \
@@ -137,7 +156,7 @@ range-accuracy:
 # failed run cannot leave its data behind.
 COV_DIR := $(BUILD_DIR)/cov
 
-coverage:
+coverage: cases
 	rm -rf $(COV_DIR)/runs $(COV_DIR)/merged.dat $(COV_DIR)/annotated
 	status=0; \
 	$(PYTHON) dv/scripts/run_tests.py --sim verilator --coverage -j $(JOBS) || status=1; \
@@ -180,4 +199,4 @@ synth:
 # Housekeeping
 # ------------------------------------------------------------------------------
 clean:
-	rm -rf $(BUILD_DIR)/sim $(BUILD_DIR)/elab $(BUILD_DIR)/synth $(BUILD_DIR)/cov $(BUILD_DIR)/formal
+	rm -rf $(BUILD_DIR)/sim $(BUILD_DIR)/elab $(BUILD_DIR)/synth $(BUILD_DIR)/cov $(BUILD_DIR)/formal $(CASE_DIR)
