@@ -2,7 +2,8 @@
 # casefile.py : case folder writer and reader
 # ==============================================================================
 """Writer and reader of the case folders of the verification plan, section 2
-(case.txt, stim.hex, axil.txt, expect.txt and, with nav beats, nav.txt).
+(case.txt, stim.hex, axil.txt, expect.txt and, with nav beats, nav.txt,
+with an N-shot record, sums.hex).
 
 Every written file starts with a header naming gen_cases.py. The text files
 use ``#`` comment lines and stim.hex uses ``//``, which ``$readmemh`` skips.
@@ -101,7 +102,7 @@ def read_stim(case, path):
 # ------------------------------------------------------------------------------
 # Folder
 # ------------------------------------------------------------------------------
-def write_case(case, result, folder):
+def write_case(case, result, folder, sums=True):
     folder = Path(folder)
     folder.mkdir(parents=True, exist_ok=True)
 
@@ -137,6 +138,69 @@ def write_case(case, result, folder):
     (folder / "expect.txt").write_text("\n".join(lines) + "\n")
 
     write_nav(result, folder / "nav.txt")
+    write_sums(case, result if sums else None, folder / "sums.hex")
+
+
+# ------------------------------------------------------------------------------
+# Summed gates at the accumulator output
+# ------------------------------------------------------------------------------
+SUM_BITS = 20
+SUM_MASK = (1 << SUM_BITS) - 1
+NOISE_SUM_BITS = 22
+
+
+def summed_shots(result):
+    """Shots whose gate streams an N-shot sum (FINAL with N > 1), in gate
+    order."""
+    shots = []
+    for shot in result.shots:
+        streamed = getattr(shot, "streamed", None)
+        if streamed is not None and streamed.final and shot.shots > 1:
+            shots.append(shot)
+    return shots
+
+
+def sum_beats(build, samples, clip):
+    """One hex word a beat: the sums of every channel and sample, channel
+    CHANNELS - 1 and sample 3 first, then the clip marks, as acc_beat_t packs
+    them without its first and last bits."""
+    channels, gate = samples.shape
+    values = (np.asarray(samples, dtype=np.int64) & SUM_MASK).reshape(channels, gate // 4, 4)
+    marks = np.asarray(clip, dtype=np.int64).reshape(channels, gate // 4, 4)
+    weights = 1 << (4 * np.arange(channels)[:, None] + np.arange(4)[None, :])
+    clip_words = (marks * weights[:, None, :]).sum(axis=(0, 2))
+    ordered = values[::-1, :, ::-1].transpose(1, 0, 2).reshape(gate // 4, 4 * channels)
+    clip_digits = channels
+    return ["".join(f"{v:05x}" for v in row) + f"{int(word):0{clip_digits}x}"
+            for row, word in zip(ordered.tolist(), clip_words.tolist())]
+
+
+def write_sums(case, result, path):
+    """sums.hex when the case has an N-shot record. A gate whose shot was
+    lost by a reset is marked optional: it is compared when it leaves the
+    accumulator whole, and not missed when it does not."""
+    path = Path(path)
+    if path.exists():
+        path.unlink()
+    shots = summed_shots(result) if result is not None else []
+    if not shots:
+        return
+    lines = [f"# {HEADER}",
+             "# record SEQ K N COUNT FRAC DELAY SATURATED OPTIONAL NOISE, then one beat a line:",
+             "# sums of channel CHANNELS-1 sample 3 down to channel 0 sample 0 (20-bit),"
+             " then the clip marks"]
+    for shot in shots:
+        streamed = shot.streamed
+        noise = 0
+        for channel, value in enumerate(streamed.noise.tolist()):
+            noise |= int(value) << (NOISE_SUM_BITS * channel)
+        optional = int(shot.fate.startswith("lost by reset"))
+        noise_digits = (NOISE_SUM_BITS * len(streamed.noise) + 3) // 4
+        lines.append(f"record {shot.seq} {shot.k} {shot.shots} {streamed.count}"
+                     f" {streamed.fraction} {shot.bound_delay} {int(streamed.saturated)}"
+                     f" {optional} {noise:0{noise_digits}x}")
+        lines += sum_beats(case.build, streamed.samples, streamed.clip)
+    path.write_text("\n".join(lines) + "\n")
 
 
 def write_nav(result, path):

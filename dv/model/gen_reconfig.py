@@ -1769,7 +1769,8 @@ def main():
         folder = out / name
         if folder.exists():
             shutil.rmtree(folder)
-        casefile.write_case(scn.case, result, folder)
+        # Without sums.hex, which would take the large cases past the limit
+        casefile.write_case(scn.case, result, folder, sums=False)
         size = sum(f.stat().st_size for f in folder.iterdir())
         if size > STIM_LIMIT:
             raise AssertionError(f"{name}: {size / 1e6:.2f} MB")

@@ -4,6 +4,7 @@ dv/tb/chk/tb_axil_chk.sv
 dv/tb/chk/tb_stream_chk.sv
 dv/tb/chk/tb_reset_chk.sv
 dv/tb/chk/tb_bind.sv
+dv/tb/tb_accum_mon.sv
 dv/tb/tb_case.sv
 dv/tb/tb_monitor.sv
 dv/tb/tb_directed.sv

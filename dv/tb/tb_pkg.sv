@@ -48,7 +48,7 @@ package tb_pkg;
   localparam longint FIRST_CYCLE       = -10;
   localparam longint CASE_MARGIN       = 4096;
   localparam longint DIRECTED_LIMIT    = 40_000;
-  localparam int     STIM_DEPTH        = 1 << 18;
+  localparam int     STIM_DEPTH        = 1 << 21;
 
   // Register response limits
   localparam int     TABLE_RESPONSE_LIMIT = 32;
