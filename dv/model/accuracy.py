@@ -2,19 +2,20 @@
 # ==============================================================================
 # accuracy.py : surface range error of records against truth
 # ==============================================================================
-"""Surface range error of a record file against the truth of its case.
+"""Surface range error of record files against the truth of their cases.
 
-    python3 dv/model/accuracy.py RECORDS dv/tests/cases/accuracy_large/truth.txt
+    python3 dv/model/accuracy.py RECORDS TRUTH [RECORDS TRUTH ...]
 
 RECORDS has the format of expect.txt (``DUE RECORD`` per line), as written by
-the testbench with +record_dump=PATH. The exit status is 0 on PASS, 1 on FAIL
-and 2 when an input cannot be read.
+the testbench with +record_dump=PATH, and TRUTH is the truth.txt of the same
+case. Several cases are measured as one set. The exit status is 0 on PASS, 1
+on FAIL and 2 when an input cannot be read.
 """
 
 import argparse
 import math
 import sys
-from dataclasses import dataclass
+from dataclasses import dataclass, field
 from pathlib import Path
 
 # Requirements, use case 2: at most 0.25 sample RMS at a peak SNR of 20 dB or more
@@ -22,6 +23,10 @@ TARGET_RMS = 0.25
 MIN_SNR_DB = 20.0
 # A shot whose error exceeds this is printed as a miss
 MISS_ERROR = 1.0
+# Peak SNR bands of the printed figures, dB; the last is open
+SNR_BANDS = (20.0, 23.0, 26.0, 30.0, 35.0, 40.0)
+# Truth flags whose records are also shown as a group
+GROUPS = ("CLEAR", "COASTAL", "TURBID", "NIR_OFF", "NIR_EMPTY", "SURF_CLIPPED", "GREEN_CLIPPED")
 
 RECORD_DIGITS = 64
 SEQ_BITS = (0, 32)
@@ -36,6 +41,7 @@ FLAG_NAMES = [
     "SAMPLE_INVALID", "NAV_STALE", "SATURATED", "LOST", "FINAL",
 ]
 NO_SURFACE = 1 << FLAG_NAMES.index("NO_SURFACE")
+SURF_NIR = 1 << FLAG_NAMES.index("SURF_NIR")
 
 
 class InputError(Exception):
@@ -45,7 +51,7 @@ class InputError(Exception):
 # ------------------------------------------------------------------------------
 # Inputs
 # ------------------------------------------------------------------------------
-def field(value, bits):
+def field_of(value, bits):
     low, width = bits
     return value >> low & ((1 << width) - 1)
 
@@ -62,6 +68,11 @@ class Record:
     flags: int
     count: int
     surf_range: float
+    value: int
+
+    @property
+    def lane(self):
+        return "nir" if self.flags & SURF_NIR else "green"
 
 
 def content(path):
@@ -85,11 +96,12 @@ def read_records(path):
             value = int(words[1], 16)
         except ValueError:
             raise InputError(f"{where}: record is not hex") from None
-        seq = field(value, SEQ_BITS)
+        seq = field_of(value, SEQ_BITS)
         if seq in records:
             raise InputError(f"{where}: SEQ {seq} again (first on line {records[seq].line})")
-        records[seq] = Record(number, seq, field(value, FLAGS_BITS), field(value, COUNT_BITS),
-                              field(value, SURF_RANGE_BITS) / RANGE_SCALE)
+        records[seq] = Record(number, seq, field_of(value, FLAGS_BITS),
+                              field_of(value, COUNT_BITS),
+                              field_of(value, SURF_RANGE_BITS) / RANGE_SCALE, value)
     if not records:
         raise InputError(f"{path}: no record")
     return records
@@ -102,6 +114,10 @@ class Truth:
     snr: float
     lane: str
     flags: str
+
+    @property
+    def tokens(self):
+        return set() if self.flags == "-" else set(self.flags.split("|"))
 
 
 def read_truth(path):
@@ -129,8 +145,21 @@ def read_truth(path):
     return truth
 
 
+@dataclass
+class Source:
+    """Records and truth of one case."""
+    case: str
+    seed: str
+    records: dict
+    truth: dict = field(default_factory=dict)
+
+
+def load(case, seed, records_path, truth_path):
+    return Source(case, seed, read_records(records_path), read_truth(truth_path))
+
+
 # ------------------------------------------------------------------------------
-# Figure
+# Figures
 # ------------------------------------------------------------------------------
 def plural(count):
     return "" if count == 1 else "s"
@@ -141,77 +170,130 @@ def moments(values):
     return mean, math.sqrt(sum(v * v for v in values) / len(values))
 
 
-def evaluate(records, truth, out):
-    unknown = sorted(set(records) - set(truth))
-    if unknown:
-        raise InputError(f"records with SEQ {unknown[:8]} have no truth line")
+def band_of(snr):
+    for low, high in zip(SNR_BANDS, SNR_BANDS[1:]):
+        if low <= snr < high:
+            return f"{low:g}-{high:g} dB"
+    return f">= {SNR_BANDS[-1]:g} dB"
 
-    counted = [t for t in truth.values() if t.snr >= MIN_SNR_DB]
-    excluded = len(truth) - len(counted)
-    errors = []
+
+@dataclass
+class Shot:
+    source: Source
+    truth: Truth
+    record: Record
+    error: float
+
+    @property
+    def band(self):
+        return band_of(self.truth.snr)
+
+
+def where(source, item, record):
+    text = (f"{source.case} seed {source.seed} SEQ {item.seq}: truth range"
+            f" {item.surf_range:.4f} samples, SNR {item.snr:.2f} dB, lane {item.lane},"
+            f" truth flags {item.flags}")
+    if record is not None:
+        text += f", record {record.value:064x}"
+    return text
+
+
+def evaluate(sources, out):
+    """Prints the figures of the cases as one set and returns the reasons of a
+    missed target, none when it is met."""
+    for source in sources:
+        unknown = sorted(set(source.records) - set(source.truth))
+        if unknown:
+            raise InputError(f"{source.case}: records with SEQ {unknown[:8]} have no truth line")
+
+    shots = []
     misses = []
     wrong_count = []
-    for item in sorted(truth.values(), key=lambda t: t.seq):
-        counts = item.snr >= MIN_SNR_DB
-        note = "" if counts else f" (excluded, SNR below {MIN_SNR_DB:g} dB)"
-        where = (f"SEQ {item.seq}: truth range {item.surf_range:.4f} samples,"
-                 f" SNR {item.snr:.2f} dB, lane {item.lane}, truth flags {item.flags}")
-        record = records.get(item.seq)
-        if record is None:
-            misses.append((counts, f"MISS {where}: no record{note}"))
-            continue
-        if record.count != 1 and counts:
-            wrong_count.append(f"SEQ {item.seq}: COUNT {record.count}, a single-shot record"
-                               f" is needed")
-        if record.flags & NO_SURFACE:
-            misses.append((counts, f"MISS {where}: no surface, flags {flag_text(record.flags)}"
-                           f"{note}"))
-            continue
-        error = record.surf_range - item.surf_range
-        if abs(error) > MISS_ERROR:
-            misses.append((counts, f"MISS {where}: range {record.surf_range:.4f},"
-                           f" error {error:+.4f} samples, flags {flag_text(record.flags)}{note}"))
-        if counts:
-            errors.append((error, item.seq, "SURF_CLIPPED" in item.flags.split("|")))
+    wrong_lane = 0
+    total = 0
+    excluded = 0
+    for source in sources:
+        for item in sorted(source.truth.values(), key=lambda t: t.seq):
+            total += 1
+            counts = item.snr >= MIN_SNR_DB
+            excluded += not counts
+            note = "" if counts else f" (excluded, SNR below {MIN_SNR_DB:g} dB)"
+            record = source.records.get(item.seq)
+            if record is None:
+                misses.append((counts, True, f"MISS {where(source, item, None)}: no record{note}"))
+                continue
+            if record.count != 1 and counts:
+                wrong_count.append(f"{source.case} SEQ {item.seq}: COUNT {record.count},"
+                                   f" a single-shot record is needed")
+            if record.flags & NO_SURFACE:
+                misses.append((counts, True, f"MISS {where(source, item, record)}: no surface,"
+                               f" flags {flag_text(record.flags)}{note}"))
+                continue
+            error = record.surf_range - item.surf_range
+            problems = []
+            if abs(error) > MISS_ERROR:
+                problems.append(f"range {record.surf_range:.4f}, error {error:+.4f} samples")
+            if record.lane != item.lane:
+                problems.append(f"surface from the {record.lane} lane")
+                wrong_lane += counts
+            if problems:
+                misses.append((counts, False, f"MISS {where(source, item, record)}:"
+                               f" {', '.join(problems)}, flags {flag_text(record.flags)}{note}"))
+            if counts:
+                shots.append(Shot(source, item, record, error))
 
-    print(f"  shots        {len(truth)} in truth, {len(records)} records", file=out)
-    print(f"  counted      {len(counted)} with truth SNR >= {MIN_SNR_DB:g} dB,"
-          f" {excluded} excluded below it", file=out)
-    print(f"  measured     {len(errors)} counted shots with a surface", file=out)
+    def show(label, text):
+        print(f"  {label:<16} {text}", file=out)
+
+    def figures(label, part):
+        part_mean, part_rms = moments([s.error for s in part])
+        above = " (above the target)" if part_rms > TARGET_RMS else ""
+        show(label, f"{len(part):4d} shots, mean {part_mean:+.4f}, RMS {part_rms:.4f}"
+             f" samples{above}")
+
+    show("cases", f"{len(sources)}, {total} shots in truth,"
+         f" {sum(len(s.records) for s in sources)} records")
+    show("counted", f"{total - excluded} with truth SNR >= {MIN_SNR_DB:g} dB,"
+         f" {excluded} excluded below it")
     reasons = []
-    if errors:
-        values = [e for e, _, _ in errors]
-        mean, rms = moments(values)
-        spread = math.sqrt(max(0.0, rms * rms - mean * mean))
-        worst, worst_seq, _ = max(errors, key=lambda item: abs(item[0]))
-        print(f"  mean         {mean:+.4f} samples", file=out)
-        print(f"  std          {spread:.4f} samples", file=out)
-        print(f"  RMS          {rms:.4f} samples", file=out)
-        print(f"  worst        {worst:+.4f} samples (SEQ {worst_seq})", file=out)
-        for label, clipped in (("clipped", True), ("unclipped", False)):
-            part = [e for e, _, c in errors if c == clipped]
-            if part:
-                part_mean, part_rms = moments(part)
-                print(f"  {label:<12} {len(part)} shots, mean {part_mean:+.4f},"
-                      f" RMS {part_rms:.4f} samples", file=out)
+    if shots:
+        errors = [s.error for s in shots]
+        mean, rms = moments(errors)
+        worst = max(shots, key=lambda s: abs(s.error))
+        show("measured", f"{len(shots)} counted shots with a surface")
+        show("mean", f"{mean:+.4f} samples")
+        show("std", f"{math.sqrt(max(0.0, rms * rms - mean * mean)):.4f} samples")
+        show("RMS", f"{rms:.4f} samples")
+        show("worst", f"{worst.error:+.4f} samples ({worst.source.case} seed {worst.source.seed}"
+             f" SEQ {worst.truth.seq})")
         if rms > TARGET_RMS:
             reasons.append(f"RMS {rms:.4f} above the target")
+        for band in [band_of(low) for low in SNR_BANDS]:
+            part = [s for s in shots if s.band == band]
+            if part:
+                figures(f"band {band}", part)
+        for group in GROUPS:
+            part = [s for s in shots if group in s.truth.tokens]
+            if part and len(part) != len(shots):
+                figures(group.lower(), part)
     else:
         reasons.append("no counted shot has a surface, so no error can be measured")
-    print(f"  target       RMS <= {TARGET_RMS} samples at peak SNR >= {MIN_SNR_DB:g} dB"
-          f" (requirements, use case 2)", file=out)
-    print(f"  misses       {len(misses)} ({sum(c for c, _ in misses)} counted)", file=out)
-    for _, text in misses:
+    show("target", f"RMS <= {TARGET_RMS} samples at peak SNR >= {MIN_SNR_DB:g} dB"
+         f" (requirements, use case 2), over the set")
+    show("misses", f"{len(misses)} ({sum(c for c, _, _ in misses)} counted)")
+    for _, _, text in misses:
         print(f"  {text}", file=out)
     for text in wrong_count:
         print(f"  {text}", file=out)
 
     # A counted shot without a surface has no error to enter the RMS, so it
-    # fails the run instead of being left out of the figure.
-    lost = sum(1 for counts, text in misses if counts and ("no record" in text
-                                                           or "no surface" in text))
+    # fails the set instead of being left out of the figure.
+    lost = sum(1 for counts, no_surface, _ in misses if counts and no_surface)
     if lost:
         reasons.append(f"{lost} counted shot{plural(lost)} without a surface")
+    if wrong_lane:
+        reasons.append(f"{wrong_lane} counted shot{plural(wrong_lane)} reported from the"
+                       f" other lane")
     if wrong_count:
         reasons.append(f"{len(wrong_count)} counted record{plural(len(wrong_count))}"
                        f" not single-shot")
@@ -220,15 +302,17 @@ def evaluate(records, truth, out):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("records", help="record file (DUE RECORD per line)")
-    parser.add_argument("truth", help="truth.txt of the case")
+    parser.add_argument("files", nargs="+", metavar="RECORDS TRUTH",
+                        help="record file (DUE RECORD per line) and truth.txt of its case")
     args = parser.parse_args()
+    if len(args.files) % 2:
+        parser.error("give a truth file after every record file")
 
-    print(f"accuracy: records {args.records}, truth {args.truth}")
+    pairs = list(zip(args.files[0::2], args.files[1::2]))
+    print("accuracy: " + ", ".join(f"records {r}, truth {t}" for r, t in pairs))
     try:
-        records = read_records(args.records)
-        truth = read_truth(args.truth)
-        reasons = evaluate(records, truth, sys.stdout)
+        sources = [load(Path(t).parent.name, "-", r, t) for r, t in pairs]
+        reasons = evaluate(sources, sys.stdout)
     except InputError as error:
         print(f"  error: {error}")
         print("FAIL (input not usable)")

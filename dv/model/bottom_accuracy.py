@@ -2,20 +2,22 @@
 # ==============================================================================
 # bottom_accuracy.py : bottom detection and range error against truth
 # ==============================================================================
-"""Bottom detection, false bottoms and bottom range error of a record file
-against the truth of its case.
+"""Bottom detection, false bottoms and bottom range error of record files
+against the truth of their cases.
 
-    python3 dv/model/bottom_accuracy.py RECORDS dv/tests/cases/bottom_accuracy_large/truth.txt
+    python3 dv/model/bottom_accuracy.py RECORDS TRUTH [RECORDS TRUTH ...]
 
 RECORDS holds one record a line, ``CYCLE RECORD`` (as the testbench writes
-with +record_dump=PATH, or expect.txt), with ``#`` comment lines. The exit
-status is 0 on PASS, 1 on FAIL and 2 when an input cannot be read.
+with +record_dump=PATH, or expect.txt), with ``#`` comment lines, and TRUTH is
+the truth.txt of the same case. Several cases are measured as one set. The
+exit status is 0 on PASS, 1 on FAIL and 2 when an input cannot be read.
 
 The bottom range of a record is SURF_RANGE + WATER_PATH, in samples from the
 outgoing pulse, the frame of the truth and of the surface accuracy. It is
 exact when the bottom search started from the reported surface's lane, which
 section 5.5 does whenever the NIR lane reports the surface and decides no
-more than 16 bins after the green lane.
+more than 16 bins after the green lane. The counting rules are those of the
+verification plan, section 4.
 """
 
 import argparse
@@ -39,8 +41,7 @@ WEAK_TARGET = 0.90
 # Requirements, corner cases: water under 1.5 m carries SHALLOW
 SHALLOW_TARGET = 1.0
 
-# A reported bottom within this many samples of the truth detects it. One
-# further away is a false bottom, and its truth is missed.
+# A reported bottom within this many samples of the truth detects it
 DETECT_WINDOW = 3.0
 
 RECORD_DIGITS = 64
@@ -60,7 +61,11 @@ FLAG_NAMES = [
     "SAMPLE_INVALID", "NAV_STALE", "SATURATED", "LOST", "FINAL",
 ]
 FLAG = {name: 1 << bit for bit, name in enumerate(FLAG_NAMES)}
-TOKENS = {"SURF_CLIPPED", "NO_BOTTOM", "SHALLOW", "GATE_END", "BEYOND_GATE", "SUM", "WEAK"}
+TOKENS = {"SURF_CLIPPED", "NO_BOTTOM", "SHALLOW", "GATE_END", "BEYOND_GATE", "SUM", "WEAK",
+          "CLEAR", "COASTAL", "TURBID", "NIR_OFF", "NIR_EMPTY", "GREEN_CLIPPED"}
+# Truth flags whose records are also shown as a group
+GROUPS = ("CLEAR", "COASTAL", "TURBID", "SURF_CLIPPED", "GREEN_CLIPPED", "SHALLOW",
+          "GATE_END")
 
 
 class InputError(Exception):
@@ -91,10 +96,15 @@ class Record:
     amplitude: int
     width: int
     conf: int
+    value: int
 
     @property
     def has_bottom(self):
         return not self.flags & FLAG["NO_BOTTOM"]
+
+    @property
+    def flagged(self):
+        return bool(self.flags & (FLAG["BOT_EDGE"] | FLAG["SHALLOW"]))
 
     @property
     def bottom_range(self):
@@ -133,7 +143,7 @@ def read_records(path):
                               field(value, SURF_RANGE_BITS) / SCALE,
                               field(value, WATER_PATH_BITS) / SCALE,
                               field(value, BOT_AMP_BITS), field(value, BOT_WIDTH_BITS),
-                              field(value, CONF_BITS))
+                              field(value, CONF_BITS), value)
     if not records:
         raise InputError(f"{path}: no record")
     return records
@@ -149,29 +159,30 @@ class Truth:
     tokens: set
 
     @property
-    def kind(self):
-        """Target group of the line."""
-        if self.bot_range is None:
-            return "none"
-        if "SHALLOW" in self.tokens:
-            return "shallow"
-        if "BEYOND_GATE" in self.tokens:
-            return "beyond"
-        if "WEAK" in self.tokens:
-            return "weak"
-        return "bottom"
+    def in_gate(self):
+        return self.bot_range is not None and "BEYOND_GATE" not in self.tokens
+
+    @property
+    def sum(self):
+        return "SUM" in self.tokens
+
+    @property
+    def weak(self):
+        return "WEAK" in self.tokens
 
     @property
     def counted(self):
-        """Counted for detection. Use case 4 sets no SNR for its weak bottoms."""
+        """Enters the detection rate: a bottom inside the gate at 20 dB or more,
+        or the bottom of a weak sum, for which use case 4 sets no SNR."""
+        return self.in_gate and (self.weak or self.snr >= MIN_SNR_DB)
+
+    def fits(self, record):
+        """The record's flag describes this bottom."""
         if self.bot_range is None:
             return False
-        return self.kind == "weak" or self.snr >= MIN_SNR_DB
-
-    @property
-    def measured(self):
-        """Counted for the range error."""
-        return self.bot_range is not None and self.snr >= MIN_SNR_DB
+        shallow = record.flags & FLAG["SHALLOW"] and "SHALLOW" in self.tokens
+        edge = record.flags & FLAG["BOT_EDGE"] and "GATE_END" in self.tokens
+        return bool(shallow or edge)
 
     def text(self):
         bottom = ("no bottom" if self.bot_range is None
@@ -222,8 +233,21 @@ def read_truth(path):
     return truth
 
 
+@dataclass
+class Source:
+    """Records and truth of one case."""
+    case: str
+    seed: str
+    records: dict
+    truth: dict
+
+
+def load(case, seed, records_path, truth_path):
+    return Source(case, seed, read_records(records_path), read_truth(truth_path))
+
+
 # ------------------------------------------------------------------------------
-# Figures
+# Judgement of one record
 # ------------------------------------------------------------------------------
 def percent(part, whole):
     return f"{part}/{whole} ({100.0 * part / whole:.1f}%)" if whole else "0/0"
@@ -236,197 +260,238 @@ def moments(values):
 
 @dataclass
 class Outcome:
+    source: Source
     truth: Truth
     record: Record
     detected: bool = False
+    by_flag: bool = False
     false: bool = False
+    wrong_flag: bool = False
     error: float = None
     note: str = ""
 
+    @property
+    def measured(self):
+        """Enters the range error: an unflagged bottom that detects the truth
+        at a peak SNR of 20 dB or more."""
+        return (self.detected and not self.by_flag and not self.record.flagged
+                and self.truth.snr >= MIN_SNR_DB)
 
-def judge(truth, record):
-    """Detection and false bottom of one record against its truth line."""
-    outcome = Outcome(truth, record)
-    if truth.bot_range is None:
-        if record.has_bottom:
-            outcome.false = True
-            outcome.note = f"bottom reported, {record.bottom_text()}"
-        elif record.flags & FLAG["SHALLOW"]:
-            outcome.false = True
-            outcome.note = "SHALLOW without a bottom in the water"
-        return outcome
-    if not record.has_bottom:
-        outcome.note = "no bottom"
-        return outcome
-    outcome.error = record.bottom_range - truth.bot_range
-    if abs(outcome.error) <= DETECT_WINDOW:
-        outcome.detected = True
-        return outcome
-    outcome.note = f"bottom off the truth, error {outcome.error:+.4f}, {record.bottom_text()}"
-    # Water under 1.5 m flagged SHALLOW: the flag marks the bottom as merged
-    # into the surface return, so its position is not taken as a bottom.
-    merged = truth.kind == "shallow" and record.flags & FLAG["SHALLOW"]
-    outcome.false = not merged
+    def line(self, word):
+        return (f"  {word} {self.source.case} seed {self.source.seed} SEQ {self.truth.seq}:"
+                f" {self.truth.text()}: {self.note}, flags {flag_text(self.record.flags)},"
+                f" record {self.record.value:064x}")
+
+
+def judge(source, truth, record):
+    """Detection, flags and false bottom of one record (verification plan, section 4)."""
+    outcome = Outcome(source, truth, record)
+    if record.has_bottom:
+        if truth.bot_range is not None:
+            outcome.error = record.bottom_range - truth.bot_range
+        if outcome.error is not None and abs(outcome.error) <= DETECT_WINDOW:
+            outcome.detected = True
+            return outcome
+        off = ("no bottom in the water" if outcome.error is None
+               else f"error {outcome.error:+.4f}")
+        outcome.note = f"bottom reported, {off}, {record.bottom_text()}"
+    else:
+        outcome.note = "no bottom reported"
+    if truth.fits(record):
+        outcome.detected = outcome.by_flag = True
+    elif record.flagged:
+        outcome.wrong_flag = True
+    elif record.has_bottom:
+        outcome.false = True
     return outcome
 
 
-def check_kind(truth, record):
+def check_kind(source, truth, record):
     """An N-shot truth line needs the FINAL record of a sum, a single one a single shot."""
-    if "SUM" in truth.tokens:
+    if truth.sum:
         if not record.flags & FLAG["FINAL"] or record.count < 2:
-            return f"SEQ {truth.seq}: a sum is expected, COUNT {record.count}"
+            return f"{source.case} SEQ {truth.seq}: a sum is expected, COUNT {record.count}"
     elif record.count != 1:
-        return f"SEQ {truth.seq}: a single shot is expected, COUNT {record.count}"
+        return f"{source.case} SEQ {truth.seq}: a single shot is expected, COUNT {record.count}"
     return None
 
 
-def evaluate(records, truth, out):
-    unknown = sorted(set(records) - set(truth))
-    if unknown:
-        raise InputError(f"records with SEQ {unknown[:8]} have no truth line")
-    missing = sorted(set(truth) - set(records))
-    if missing:
-        raise InputError(f"truth lines with SEQ {missing[:8]} have no record")
-    kinds = [problem for problem in (check_kind(truth[s], records[s]) for s in sorted(truth))
-             if problem]
-    if kinds:
-        raise InputError("; ".join(kinds[:4]))
-
-    outcomes = [judge(truth[seq], records[seq]) for seq in sorted(truth)]
-    reasons = []
+# ------------------------------------------------------------------------------
+# Figures of a set
+# ------------------------------------------------------------------------------
+def evaluate(sources, out):
+    """Prints the figures of the cases as one set. Returns a dictionary from
+    each target that applies (detect, weak, false, rms, shallow) to the reason
+    it is missed, or None when it is met."""
+    outcomes = []
+    for source in sources:
+        unknown = sorted(set(source.records) - set(source.truth))
+        if unknown:
+            raise InputError(f"{source.case}: records with SEQ {unknown[:8]} have no truth line")
+        missing = sorted(set(source.truth) - set(source.records))
+        if missing:
+            raise InputError(f"{source.case}: truth lines with SEQ {missing[:8]} have no record")
+        kinds = [problem for problem in (check_kind(source, source.truth[s], source.records[s])
+                                         for s in sorted(source.truth)) if problem]
+        if kinds:
+            raise InputError("; ".join(kinds[:4]))
+        outcomes += [judge(source, source.truth[seq], source.records[seq])
+                     for seq in sorted(source.truth)]
+    results = {}
 
     def show(label, text):
         print(f"  {label:<16} {text}", file=out)
 
-    sums = sum(1 for o in outcomes if "SUM" in o.truth.tokens)
-    show("records", f"{len(outcomes)} ({sums} N-shot sums)")
+    sums = sum(o.truth.sum for o in outcomes)
+    bottoms = sum(o.truth.bot_range is not None for o in outcomes)
+    show("records", f"{len(outcomes)} in {len(sources)} case{'' if len(sources) == 1 else 's'}"
+         f" ({sums} N-shot sums), {bottoms} with a bottom, {len(outcomes) - bottoms} without")
 
     # Detection
-    for kind, target, label, source in (
-            ("bottom", DETECT_TARGET, "detection", "use case 2"),
-            ("weak", WEAK_TARGET, "weak detection", "use case 4")):
-        group = [o for o in outcomes if o.truth.kind == kind and o.truth.counted]
-        left_out = sum(1 for o in outcomes if o.truth.kind == kind and not o.truth.counted)
+    for name, test, target, label, source in (
+            ("detect", lambda t: not t.weak, DETECT_TARGET, "detection", "use case 2"),
+            ("weak", lambda t: t.weak, WEAK_TARGET, "weak detection", "use case 4")):
+        group = [o for o in outcomes if o.truth.counted and test(o.truth)]
         if not group:
             continue
         found = sum(o.detected for o in group)
+        flagged = sum(o.by_flag for o in group)
         rate = found / len(group)
-        scope = ("of N-shot sums, every SNR" if kind == "weak"
-                 else f"of bottoms at >= {MIN_SNR_DB:g} dB")
-        aside = "" if kind == "weak" else f"; {left_out} below {MIN_SNR_DB:g} dB not counted"
-        show(label, f"{percent(found, len(group))} {scope}, target >= {100 * target:g}%"
-             f" ({source}){aside}")
-        if rate < target:
-            reasons.append(f"{label} {100 * rate:.1f}% below {100 * target:g}%")
-    weak_single = [o for o in outcomes if "SUM" not in o.truth.tokens and o.truth.kind == "bottom"
-                   and not o.truth.counted]
-    if weak_single:
-        found = sum(o.detected for o in weak_single)
-        show("below 20 dB", f"single shots {percent(found, len(weak_single))} detected"
-             f" (not counted)")
+        scope = ("of N-shot sums, every SNR" if name == "weak"
+                 else f"of bottoms in the gate at >= {MIN_SNR_DB:g} dB")
+        show(label, f"{percent(found, len(group))} {scope} ({flagged} by their flag),"
+             f" target >= {100 * target:g}% ({source})")
+        results[name] = (None if rate >= target
+                         else f"{label} {100 * rate:.1f}% below {100 * target:g}%")
+        for token in GROUPS:
+            part = [o for o in group if token in o.truth.tokens]
+            if part and len(part) != len(group):
+                show(f"  {token.lower()}", percent(sum(o.detected for o in part), len(part)))
+    left_out = [o for o in outcomes if o.truth.bot_range is not None and not o.truth.counted
+                and not o.truth.weak]
+    singles = [o for o in left_out if o.truth.in_gate]
+    if singles and not any(o.truth.weak for o in outcomes):
+        found = sum(o.detected for o in singles)
+        show(f"below {MIN_SNR_DB:g} dB", f"{percent(found, len(singles))} single-shot bottoms"
+             f" detected (not counted)")
+    beyond = [o for o in outcomes if o.truth.bot_range is not None and not o.truth.in_gate]
+    if beyond:
+        show("beyond the gate", f"{len(beyond)} bottoms past the last bin (not counted):"
+             f" {sum(o.record.has_bottom for o in beyond)} report a bottom,"
+             f" {sum(bool(o.record.flags & FLAG['BOT_EDGE']) for o in beyond)} carry BOT_EDGE")
 
-    # False bottoms
+    # False bottoms and wrong flags, over every record
     falses = [o for o in outcomes if o.false]
     rate = len(falses) / len(outcomes)
     show("false bottoms", f"{percent(len(falses), len(outcomes))} of records,"
          f" target <= {100 * FALSE_TARGET:g}% (use case 2)")
-    if rate > FALSE_TARGET:
-        reasons.append(f"false bottoms {100 * rate:.1f}% above {100 * FALSE_TARGET:g}%")
+    results["false"] = (None if rate <= FALSE_TARGET
+                        else f"false bottoms {100 * rate:.1f}% above {100 * FALSE_TARGET:g}%")
+    wrong = [o for o in outcomes if o.wrong_flag]
+    show("wrong flags", f"{percent(len(wrong), len(outcomes))} of records carry BOT_EDGE or"
+         f" SHALLOW that fits no bottom and report no bottom near the truth (not a target)")
 
     # Shallow water
-    shallow = [o for o in outcomes if o.truth.kind == "shallow" and o.truth.counted]
+    shallow = [o for o in outcomes if "SHALLOW" in o.truth.tokens and o.truth.counted]
     if shallow:
         flagged = [o for o in shallow if o.record.flags & FLAG["SHALLOW"]]
         show("SHALLOW", f"{percent(len(flagged), len(shallow))} of bottoms under 1.5 m"
-             f" at >= {MIN_SNR_DB:g} dB, target {100 * SHALLOW_TARGET:g}%")
-        if len(flagged) < SHALLOW_TARGET * len(shallow):
-            reasons.append(f"{len(shallow) - len(flagged)} shallow records without SHALLOW")
-    resolved = [o for o in outcomes if o.truth.kind in ("bottom", "weak")]
-    if shallow and resolved:
-        marked = sum(bool(o.record.flags & FLAG["SHALLOW"]) for o in resolved)
-        show("SHALLOW deeper", f"{percent(marked, len(resolved))} of bottoms at 1.6 m or more"
+             f" at >= {MIN_SNR_DB:g} dB, target {100 * SHALLOW_TARGET:g}% (corner cases)")
+        results["shallow"] = (None if len(flagged) >= SHALLOW_TARGET * len(shallow)
+                              else f"{len(shallow) - len(flagged)} records under 1.5 m"
+                                   f" without SHALLOW")
+        deeper = [o for o in outcomes if o.truth.bot_range is not None
+                  and "SHALLOW" not in o.truth.tokens]
+        marked = sum(bool(o.record.flags & FLAG["SHALLOW"]) for o in deeper)
+        show("SHALLOW deeper", f"{percent(marked, len(deeper))} of bottoms at 1.5 m or more"
              f" (not a target)")
-
-    # Gate end
-    edge = [o for o in outcomes if "GATE_END" in o.truth.tokens]
-    if edge:
-        flagged = sum(bool(o.record.flags & FLAG["BOT_EDGE"]) for o in edge)
-        beyond = [o for o in edge if o.truth.kind == "beyond"]
-        show("gate end", f"{len(edge)} bottoms straddle the gate's end, {len(beyond)} peak past"
-             f" the last fitted bin; {flagged} records carry BOT_EDGE,"
-             f" {sum(o.record.has_bottom for o in beyond)} of those past it report a bottom")
+        empty = [o for o in outcomes if o.truth.bot_range is None]
+        if empty:
+            marked = sum(bool(o.record.flags & FLAG["SHALLOW"]) for o in empty)
+            show("SHALLOW, none", f"{percent(marked, len(empty))} of records without a bottom"
+                 f" (not a target)")
 
     # Range error
-    measured = [o for o in outcomes if o.detected and o.truth.measured
-                and o.truth.kind in ("bottom", "weak")
-                and "GATE_END" not in o.truth.tokens]
+    measured = [o for o in outcomes if o.measured]
     if measured:
         errors = [o.error for o in measured]
         mean, rms = moments(errors)
         worst = max(measured, key=lambda o: abs(o.error))
-        show("measured", f"{len(measured)} detected bottoms at >= {MIN_SNR_DB:g} dB"
-             f" (gate-end bottoms apart)")
+        show("measured", f"{len(measured)} detected unflagged bottoms at >= {MIN_SNR_DB:g} dB")
         show("mean", f"{mean:+.4f} samples")
         show("std", f"{math.sqrt(max(0.0, rms * rms - mean * mean)):.4f} samples")
         show("RMS", f"{rms:.4f} samples, target <= {TARGET_RMS} (use case 2)")
-        show("worst", f"{worst.error:+.4f} samples (SEQ {worst.truth.seq})")
-        for label, test in (("single", lambda o: "SUM" not in o.truth.tokens),
-                            ("sums", lambda o: "SUM" in o.truth.tokens),
-                            ("clipped", lambda o: "SURF_CLIPPED" in o.truth.tokens)):
+        show("worst", f"{worst.error:+.4f} samples ({worst.source.case} seed {worst.source.seed}"
+             f" SEQ {worst.truth.seq})")
+        for label, test in (("single", lambda o: not o.truth.sum),
+                            ("sums", lambda o: o.truth.sum),
+                            *((token.lower(), lambda o, t=token: t in o.truth.tokens)
+                              for token in GROUPS)):
             part = [o.error for o in measured if test(o)]
             if part and len(part) != len(measured):
                 part_mean, part_rms = moments(part)
-                show(label, f"{len(part)} bottoms, mean {part_mean:+.4f}, RMS {part_rms:.4f}")
-        if rms > TARGET_RMS:
-            reasons.append(f"RMS {rms:.4f} above {TARGET_RMS}")
-    elif any(o.truth.kind in ("bottom", "weak") and o.truth.measured for o in outcomes):
-        reasons.append("no counted bottom was detected, so no error can be measured")
-    faint = [o.error for o in outcomes if o.detected and o.truth.kind == "weak"
-             and not o.truth.measured]
+                above = " (above the target)" if part_rms > TARGET_RMS else ""
+                show(f"  {label}", f"{len(part)} bottoms, mean {part_mean:+.4f},"
+                     f" RMS {part_rms:.4f}{above}")
+        if len(sources) > 1:
+            for source in sources:
+                part = [o.error for o in measured if o.source is source]
+                if part:
+                    part_mean, part_rms = moments(part)
+                    show(f"  {source.case}", f"{len(part)} bottoms, mean {part_mean:+.4f},"
+                         f" RMS {part_rms:.4f}")
+        results["rms"] = None if rms <= TARGET_RMS else f"RMS {rms:.4f} above {TARGET_RMS}"
+    elif any(o.truth.counted and o.truth.snr >= MIN_SNR_DB for o in outcomes):
+        results["rms"] = "no counted bottom was detected, so no error can be measured"
+
+    # Single-shot records of the weak sequences
+    weak_singles = [o for o in outcomes if o.truth.bot_range is not None and not o.truth.sum
+                    and any(p.truth.weak for p in outcomes if p.source is o.source)]
+    if any(o.truth.weak for o in outcomes) and weak_singles:
+        found = sum(o.detected for o in weak_singles)
+        snrs = [o.truth.snr for o in weak_singles]
+        show("weak singles", f"{percent(found, len(weak_singles))} single-shot records of the"
+             f" same sequences detect the bottom ({min(snrs):.1f} to {max(snrs):.1f} dB)")
+    faint = [o.error for o in outcomes if o.detected and not o.by_flag and o.truth.weak
+             and not o.measured]
     if faint:
         faint_mean, faint_rms = moments(faint)
         show("weak error", f"{len(faint)} sums below {MIN_SNR_DB:g} dB, mean {faint_mean:+.4f},"
              f" RMS {faint_rms:.4f} samples (not a target)")
-    edge_measured = [o.error for o in outcomes if o.detected and "GATE_END" in o.truth.tokens
-                     and not o.record.flags & FLAG["BOT_EDGE"]]
-    if edge_measured:
-        edge_mean, edge_rms = moments(edge_measured)
-        show("gate-end error", f"{len(edge_measured)} fitted bottoms, mean {edge_mean:+.4f},"
-             f" RMS {edge_rms:.4f} samples (not a target)")
 
-    # Every miss and false bottom
-    misses = [o for o in outcomes if o.truth.bot_range is not None and not o.detected
-              and o.truth.kind in ("bottom", "weak")]
-    show("misses", f"{len(misses)} ({sum(o.truth.counted for o in misses)} counted)")
+    # Every miss, false bottom and wrong flag
+    misses = [o for o in outcomes if o.truth.counted and not o.detected]
+    show("misses", f"{len(misses)} counted")
     for o in misses:
-        note = "" if o.truth.counted else f" (not counted, below {MIN_SNR_DB:g} dB)"
-        print(f"  MISS SEQ {o.truth.seq}: {o.truth.text()}: {o.note},"
-              f" flags {flag_text(o.record.flags)}{note}", file=out)
+        print(o.line("MISS"), file=out)
     for o in falses:
-        print(f"  FALSE SEQ {o.truth.seq}: {o.truth.text()}: {o.note},"
-              f" flags {flag_text(o.record.flags)}", file=out)
+        print(o.line("FALSE"), file=out)
+    for o in wrong:
+        print(o.line("WRONG FLAG"), file=out)
     for o in shallow:
         if not o.record.flags & FLAG["SHALLOW"]:
-            print(f"  NOT SHALLOW SEQ {o.truth.seq}: {o.truth.text()},"
-                  f" flags {flag_text(o.record.flags)}", file=out)
-    return reasons
+            print(o.line("NOT SHALLOW"), file=out)
+    return results
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("records", help="record file (CYCLE RECORD per line)")
-    parser.add_argument("truth", help="truth.txt of the case")
+    parser.add_argument("files", nargs="+", metavar="RECORDS TRUTH",
+                        help="record file (CYCLE RECORD per line) and truth.txt of its case")
     args = parser.parse_args()
+    if len(args.files) % 2:
+        parser.error("give a truth file after every record file")
 
-    print(f"bottom accuracy: records {args.records}, truth {args.truth}")
+    pairs = list(zip(args.files[0::2], args.files[1::2]))
+    print("bottom accuracy: " + ", ".join(f"records {r}, truth {t}" for r, t in pairs))
     try:
-        records = read_records(args.records)
-        truth = read_truth(args.truth)
-        reasons = evaluate(records, truth, sys.stdout)
+        sources = [load(Path(t).parent.name, "-", r, t) for r, t in pairs]
+        results = evaluate(sources, sys.stdout)
     except InputError as error:
         print(f"  error: {error}")
         print("FAIL (input not usable)")
         return 2
+    reasons = [reason for reason in results.values() if reason]
     if reasons:
         print("FAIL: " + "; ".join(reasons))
         return 1

@@ -65,6 +65,7 @@ class Test:
     plusargs: list
     duts: list
     smoke: bool
+    coverage: bool = True
 
 
 def parse_seeds(text, where):
@@ -110,6 +111,7 @@ def read_testlist(path):
         plusargs = []
         duts = [DEFAULT_DUT]
         smoke = False
+        coverage = True
         for word in words[5:]:
             if word.startswith("+"):
                 plusargs.append(word)
@@ -117,12 +119,15 @@ def read_testlist(path):
                 duts = [dut for dut in word[len("dut="):].split(",") if dut]
             elif word == "smoke":
                 smoke = True
+            elif word == "nocoverage":
+                coverage = False
             else:
-                raise ListError(f"{where}: '{word}' is not a plusarg, dut=MODULE or smoke")
+                raise ListError(f"{where}: '{word}' is not a plusarg, dut=MODULE, smoke or"
+                                f" nocoverage")
         if not duts:
             raise ListError(f"{where}: dut= names no module")
         tests.append(Test(name, Bench(build, top, file_list),
-                          parse_seeds(seeds, where), plusargs, duts, smoke))
+                          parse_seeds(seeds, where), plusargs, duts, smoke, coverage))
     return tests
 
 
@@ -443,6 +448,13 @@ def main():
 
     selected = [test for test in tests if re.search(arguments.filter, test.name)
                 and (test.smoke or not arguments.smoke)]
+    # Tests marked nocoverage are left out of the coverage run
+    if arguments.coverage:
+        left_out = [test for test in selected if not test.coverage]
+        selected = [test for test in selected if test.coverage]
+        if left_out:
+            print(f"left out of the coverage run: {len(left_out)} tests marked nocoverage",
+                  flush=True)
     if arguments.list:
         for test in selected:
             seeds = ",".join(str(seed) for seed in test.seeds)
