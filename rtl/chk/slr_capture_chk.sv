@@ -16,6 +16,7 @@ module slr_capture_chk
     input logic                           rst_n,
     input cycle_t                         now_q,
     input logic                           regs_capture_enable,
+    input place_set_t                     regs_capture_place_staged,
     input logic                           capture_regs_commit_step1,
     input logic                           capture_regs_commit_step2,
     input logic                           capture_regs_idle,
@@ -29,6 +30,8 @@ module slr_capture_chk
     input logic                           queue_trig_full,
     input logic                           trig_queue_accept,
     input logic                           trig_queue_alloc_s1,
+    input shot_trig_t                     trig_queue_shot_s1,
+    input t0_search_t                     trig_t0_search_s1,
     input logic         [     SLOT_W-1:0] queue_t0_slot,
     input logic                           t0_queue_first_decided,
     input t0_decision_t                   t0_queue_first,
@@ -320,6 +323,72 @@ module slr_capture_chk
       capture_regs_events.sample_invalid
       == (capture_regs_gate_end && capture_regs_shot.sample_invalid))
   else $error("slr_capture: sample_invalid event apart from its end of gate");
+
+  // --------------------------------------------------------------------------
+  // Setting generations
+  // --------------------------------------------------------------------------
+
+  // Placement fields of a shot, from its trigger stage or from the staged copy
+  typedef struct packed {
+    logic [GEN_W-1:0]      gen;
+    logic [CHANNELS-1:0]   ch_enable;
+    logic [COUNT_W-1:0]    shots;
+    logic [DELAY_W-1:0]    gate_delay;
+    logic [DELAY_W-1:0]    delay_min;
+    logic [DELAY_W-1:0]    delay_max;
+    logic                  track_enable;
+    logic [T0_WIN_W-1:0]   win_start;
+    logic [WIN_LAST_W-1:0] win_last;
+    logic [SAMPLE_W-1:0]   threshold;
+    logic [DELAY_W-1:0]    nominal;
+  } shot_fields_t;
+
+  function automatic shot_fields_t fields_of_shot(input shot_trig_t shot,
+                                                  input t0_search_t search);
+    fields_of_shot.gen          = shot.gen;
+    fields_of_shot.ch_enable    = shot.ch_enable;
+    fields_of_shot.shots        = shot.shots;
+    fields_of_shot.gate_delay   = shot.gate_delay;
+    fields_of_shot.delay_min    = shot.delay_min;
+    fields_of_shot.delay_max    = shot.delay_max;
+    fields_of_shot.track_enable = shot.track_enable;
+    fields_of_shot.win_start    = search.win_start;
+    fields_of_shot.win_last     = search.win_last;
+    fields_of_shot.threshold    = search.threshold;
+    fields_of_shot.nominal      = search.nominal;
+  endfunction
+
+  // SHOTS 0 counts as 1 and values above the build's limit as the limit
+  function automatic shot_fields_t fields_of_copy(input place_set_t copy);
+    fields_of_copy.gen          = copy.gen;
+    fields_of_copy.ch_enable    = copy.ch_enable;
+    fields_of_copy.shots        = (copy.shots == '0) ? COUNT_W'(1)
+                                : (copy.shots > COUNT_W'(MAX_SHOTS)) ? COUNT_W'(MAX_SHOTS)
+                                : copy.shots;
+    fields_of_copy.gate_delay   = copy.gate_delay;
+    fields_of_copy.delay_min    = copy.delay_min;
+    fields_of_copy.delay_max    = copy.delay_max;
+    fields_of_copy.track_enable = copy.track_enable;
+    fields_of_copy.win_start    = copy.t0_win_start;
+    fields_of_copy.win_last     = WIN_LAST_W'(copy.t0_win_start)
+                                + ((copy.t0_win_len == '0) ? '0
+                                   : WIN_LAST_W'(copy.t0_win_len - T0_WIN_W'(1)));
+    fields_of_copy.threshold    = copy.t0_threshold;
+    fields_of_copy.nominal      = copy.t0_nominal;
+  endfunction
+
+  // An accepted shot takes every placement setting from one generation: two
+  // cycles later, after the commit step 1 that the shot may have performed,
+  // the staged copy holds the same fields, and the shot is marked for step 2
+  // exactly when it performed step 1
+  a_shot_one_generation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trig_queue_alloc_s1 |-> ##2 fields_of_shot(
+      $past(trig_queue_shot_s1, 2), $past(trig_t0_search_s1, 2)
+  ) == fields_of_copy(
+      regs_capture_place_staged
+  ) && $past(trig_queue_shot_s1.marked, 2) == $past(capture_regs_commit_step1, 2))
+  else $error("slr_capture: shot placement settings differ from one staged generation");
 
   // --------------------------------------------------------------------------
   // Commit, events and idle

@@ -442,6 +442,20 @@ module slr_regs_chk
   ))
   else $error("slr_regs: active copy or bank changed outside commit step 2");
 
+  // Whole copies: the staged copy takes every field of the software copy at
+  // step 1, and the active copy every field of the staged copy at step 2
+  a_staged_whole_at_step1 :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_step1 |=> staged_proc == $past(
+      sw_proc
+  ) && regs_capture_place_staged == $past(
+      regs_capture_place_sw
+  ))
+  else $error("slr_regs: staged copy is not the whole software copy after commit step 1");
+
+  a_active_whole_at_step2 :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_step2 |=> regs_proc == staged_proc)
+  else $error("slr_regs: active copy is not the whole staged copy after commit step 2");
+
   a_generation_ahead :
   assert property (@(posedge clk) disable iff (!rst_n)
       regs_capture_place_sw.gen == regs_capture_place_staged.gen + GEN_W'(1))
