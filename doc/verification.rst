@@ -37,6 +37,8 @@ expect.txt     Expected records in queue order
 nav.txt        Nav beats with their expected handshake cycles, when the case
                has any
 truth.txt      Float64 truth per shot, for accuracy cases only
+sums.hex       Summed gates of the *N*-shot records (*N* > 1), when the case
+               has any
 ============== ==============================================================
 
 2.1 case.txt
@@ -117,8 +119,569 @@ trigger, as the navigation computer does from ``shot_seq_number``
 (interface specification, section 2.2). A case without nav.txt offers no
 beats, so each of its records is flagged NAV_STALE.
 
+2.6 sums.hex
+------------
+
+``sums.hex`` holds the sum that the accumulator streams for every FINAL
+record of a sequence with *N* > 1 (interface specification, section 5.1), in
+gate order, dropped records included. Each sum opens with a header line,
+followed by one line per beat of the gate (S / 4 lines). The header
+line is given in the following table.
+
+============ ================================================================
+Word         Content
+============ ================================================================
+``record``   Keyword
+SEQ          Sequence number of the last shot, decimal
+K            Its accumulation index *k* (*N* − 1), decimal
+N            Shots per sequence, decimal
+COUNT        Contributing shots *n*, decimal
+FRAC         Mean T0 fraction of the contributing shots, decimal
+DELAY        Delay bound for the sequence, decimal
+SATURATED    1 when a sum was held at its limit
+OPTIONAL     1 when a reset loses the shot before its slot
+NOISE        Per-channel noise sums, 22 bits each, channel 0 lowest, hex
+============ ================================================================
+
+A beat line is one hex word of CHANNELS × 84 bits: the 20-bit sums of every
+channel and sample (channel CHANNELS − 1, sample 3 first, two's complement)
+followed by the clip marks (bit 4\ *c* + *i* for channel *c*, sample *i*),
+as the accumulator's output beat packs them without its first and last bits.
+A gate marked optional is compared when it leaves the accumulator whole and
+is not missed when a reset cuts it. The reconfiguration and random cases are
+written without ``sums.hex``, because it would take their large folders past
+the size kept for committed cases.
+
 3 Test Plan
 ===========
 
 The tests and the requirement or review finding each covers are listed in
 the README and in ``dv/tests/testlist.txt``.
+
+4 Accuracy Measurement
+======================
+
+The accuracy targets of the requirements (use cases 2 and 4 and the corner
+cases) are measured by ``make accuracy`` on the committed accuracy cases one
+by one and on generated sets taken case by case together. Every target
+applies to each build on its own.
+
+4.1 Generated Sets
+------------------
+
+The sets are too large to commit. ``dv/model/gen_sets.py`` writes them from
+fixed seeds into ``build/cases`` before the tests that read them, and again
+whenever it or a model source changes. Each case is drawn from its own seed
+alone, and the cases are written by two worker processes. The scenes, the
+register settings and the decay-table calibration are those of the bottom
+case generator, and the expected records come from the reference model, so
+the sets follow the model and its calibration as they change. Each case is
+an ordinary test of ``dv/tests/testlist.txt``, in which the testbench checks
+every record and its slot against the model and dumps the records for the
+measurement. The sets are listed in the following table.
+
+======================== ===== ======= ======= ===============================================
+Set                      Cases Records Bottoms Content
+======================== ===== ======= ======= ===============================================
+set_surface_nir_large    8     400     324     NIR surface, clear and turbid water
+set_surface_nir_small    8     400     317     NIR surface, clear and turbid water
+set_surface_green_large  8     400     325     Green surface with the NIR channel disabled
+                                               (200) or enabled without a return (200)
+set_surface_green_small  8     400     318     As the large build
+set_bottom_large         6     600     400     Coastal, turbid, clipped surface, shallow,
+                                               gate end and clear deep water
+set_bottom_small         6     600     400     As the large build
+set_weak_n64_large       10    1,920   1,920   30 sequences of 64 shots
+set_weak_n16_small       3     480     480     30 sequences of 16 shots
+======================== ===== ======= ======= ===============================================
+
+The surface sets draw the peak SNR of the reporting lane in four bands per
+water type: 60 records from 20 to 23 dB, 50 from 23 to 28 dB, 45 from 28 to
+34 dB and 45 from 34 to 40 dB. A bottom is drawn in 80% of their shots. The
+bottom sets draw every bottom at a single-shot peak SNR of 20 dB or more, in
+depths of 0.3 to 1.45 m and 1.6 m or more, and place the gate-end bottoms
+from 20 samples before the gate's last sample to 3 samples after it. The
+weak sets draw bottoms of 2 to 6 dB (64 shots) and 4 to 7 dB (16 shots) per
+shot, so that only the sum reaches the detection threshold. The small build
+runs at 500 kHz to keep its cases short.
+
+Each case folder holds ``truth.txt`` with a line per record in the format of
+the committed accuracy cases. Its first comment lines name the case, its set
+and its seed. The truth flags are listed in the following table.
+
+============= ===============================================================
+Flag          Meaning
+============= ===============================================================
+CLEAR         Clear water (backscatter 0.03 to 0.08 of the surface)
+COASTAL       Coastal water (0.15 to 0.25)
+TURBID        Turbid water (0.65 to 0.75)
+NIR_OFF       The NIR channel is disabled
+NIR_EMPTY     The NIR channel is enabled and has no return
+SURF_CLIPPED  The reporting lane's surface is clipped
+GREEN_CLIPPED The green surface is clipped
+NO_BOTTOM     No bottom in the water
+SHALLOW       Water under 1.5 m
+GATE_END      The filtered bottom peak lies within 16 bins of an end of the
+              gate, where the 24-tap filter reads beyond the gate
+BEYOND_GATE   The filtered bottom peak lies past the gate's last bin
+SUM           The record holds an *N*-shot sum
+WEAK          The sum's bottom is too weak for single shots
+============= ===============================================================
+
+4.2 Counting Rules
+------------------
+
+A surface is measured on every record whose truth SNR is 20 dB or more. Its
+error is SURF_RANGE minus the truth range, and the target is an RMS of 0.25
+sample over the set. The RMS is also printed per SNR band, water type and
+NIR condition. A measured record without a surface, or with the surface of
+the other lane, fails the target. A record more than 1 sample off is
+printed as a miss.
+
+The bottom range of a record is SURF_RANGE + WATER_PATH. A record reports a
+bottom when NO_BOTTOM is clear, and it is flagged when BOT_EDGE or SHALLOW
+is set. Every record is judged against its own truth line as follows:
+
+1. A record detects its bottom when it reports a bottom within 3 samples of
+   the truth, flagged or not.
+2. A flagged record detects its bottom by its flag when the flag fits the
+   truth: SHALLOW where the water is under 1.5 m, BOT_EDGE where the truth
+   carries GATE_END. It then counts as detected wherever its bottom lies, or
+   without one.
+3. A false bottom is an unflagged record that reports a bottom and has no
+   truth bottom within 3 samples. A flagged record is never a false bottom.
+4. A flagged record that neither detects its bottom nor has a fitting flag
+   is a wrong flag. Wrong flags are counted and printed, with no target.
+
+The detection rate is taken over the records whose truth bottom lies inside
+the gate at a peak SNR of 20 dB or more. A bottom past the gate's last bin
+is left out of it, but a wrong bottom reported for it still counts as false.
+The false-bottom rate is taken over every record of the set. The range RMS is
+taken over the records that detect their bottom by rule 1, carry no flag and
+have a truth SNR of 20 dB or more. A flagged bottom is left out because its
+flag marks the position as unreliable. Every record with water under 1.5 m
+and a bottom at 20 dB or more must carry SHALLOW. The sets leave out depths
+from 1.45 to 1.6 m, where either outcome is right.
+
+In the weak sets, the detection rate is taken over the *N*-shot records
+(every SNR), and the rate at which the single-shot records of the same
+sequences detect the bottom is printed beside it to show that a single shot
+does not. Every miss, false bottom, wrong flag and missing SHALLOW is printed
+with its case, seed, SEQ and record.
+
+4.3 Targets
+-----------
+
+``dv/model/accuracy_report.py`` reads the dumped records and the truth of
+every measured case, prints the figures, and names each target as the
+measurement followed by the target, as in the following table.
+
+============ =============================================== =====================
+Target       Met when                                        Requirement
+============ =============================================== =====================
+rms          Surface RMS ≤ 0.25 sample (surface), or bottom  Use case 2
+             range RMS ≤ 0.25 sample (bottom)
+detect       Detection ≥ 95%                                 Use case 2
+false        False bottoms ≤ 1% of the records               Use case 2
+shallow      SHALLOW on every record under 1.5 m             Corner cases
+weak         Detection ≥ 90% of the *N*-shot records         Use case 4
+input        The record dumps and truth files of the         None
+             measurement are complete and readable
+============ =============================================== =====================
+
+For example, ``set_bottom_large_false`` is the false-bottom target of the
+large bottom set. A missed target fails ``make accuracy`` unless its name is
+listed in ``dv/tests/known_issues.txt``, and the report ends with ``N
+passed, N failed``. ``.ci/run`` runs ``make accuracy`` after ``make test``.
+
+The set tests carry the word ``nocoverage`` in the test list, which leaves
+them out of ``make coverage``. Run in Verilator with line, branch and
+cover-point coverage, they hit no point in the RTL that the committed
+accuracy cases of the same build miss, and those cases stay in the coverage
+run.
+
+5 Accumulator, Tracker and Sustained-Rate Tests
+===============================================
+
+5.1 Accumulator Output Monitor
+------------------------------
+
+The records carry peaks, not sums, so the *N*-shot sums of use case 4 are
+compared where they leave the accumulator. The monitor ``tb_accum_mon``
+(``dv/tb/tb_accum_mon.sv``) is bound into ``slr_accum`` in the top-level
+testbench. It keeps the shot descriptor of every gate that enters the
+accumulator and pairs it, in order, with the gate that leaves. For every gate
+with *k* = *N* − 1 and *N* > 1 it compares the following with the next sum
+of ``sums.hex`` (section 2.6):
+
+* every beat on ``accum_gain_beat``, that is the sum and clip mark of every
+  channel and bin;
+* the descriptor ``accum_gain_desc`` (shot count and noise sums);
+* the result ``accum_regs_result`` that follows the last beat (FINAL, sum
+  record, SATURATED, count, mean T0 fraction and the sequence's delay).
+
+A mismatch names the cycle, the sequence number of the shot, the beat, the
+channel, the bin and the line of ``sums.hex``. At most eight differing beats
+are reported for one sum. A summed gate without a sum in the file, a sum
+that never leaves the accumulator, a beat outside a gate and a last flag on
+the wrong beat are errors. A reset clears the gates in flight, and the beats
+compared before it stand. At the end of a test the monitor prints how many
+sums and beats it compared. The plusargs are given in the following table.
+
+================== ==============================================================
+Plusarg            Effect
+================== ==============================================================
+``+accum_sums``    The case must have ``sums.hex`` and at least one sum must be
+                   compared. Without it a case without the file is not compared,
+                   and the log says so.
+``+delay_min=D``   Every *N*-shot result must carry a delay of at least D. It is
+                   given together with ``+delay_max``.
+``+delay_max=D``   Every *N*-shot result must carry a delay of at most D
+================== ==============================================================
+
+The tests with ``+accum_sums`` are the accum_n4, accum_n16, accum_n64,
+accum_deferred and accum_disable tests, tracker_n4_small, tracker_n4_large,
+bottom_weak_n64_large, bottom_weak_n16_small, the weak sets of section 4.1
+and the tracker tests of section 5.2. Any other case that has ``sums.hex``
+is compared as well.
+
+5.2 Gate Tracker at the Largest N
+---------------------------------
+
+``dv/model/gen_tracker.py`` writes tracker_n64_large (*N* = 64) and
+tracker_n16_small (*N* = 16) into ``build/cases``. Each runs 21 sequences
+with a trigger every 768 cycles and three shots in the air. GATE_DELAY is
+7,200 samples (large) or 6,200 (small), TRACK_TARGET is bin 400, TRACK_STEP
+is 100 and TRACK_HOLD is 2. DELAY_MIN is GATE_DELAY − 150 and DELAY_MAX is
+GATE_DELAY + 350. Every shot of a sequence draws its surface at one planned
+range from the outgoing pulse. The sequences and the delays bound for them
+are given in the following table, both relative to GATE_DELAY.
+
+========= ======================== ======================= ==========================================
+Sequences Surface error (samples)  Delay bound (samples)   Purpose
+========= ======================== ======================= ==========================================
+1 to 2    0                        0, 0                    On target
+3 to 6    +250                     0, +100, +200, +250     Step limited by TRACK_STEP
+7 to 9    +280, +310, +340         +250, +280, +310        Ramp, followed one sequence behind
+10 to 11  +600                     +340, +350              Step past DELAY_MAX
+12 to 15  none, +600, none, none   +350 each               Value held over one miss
+16 to 18  −250                     0, −100, −150           GATE_DELAY after TRACK_HOLD misses, then
+                                                           a step past DELAY_MIN
+19 to 21  0                        −150, −50, 0            Return to the target
+========= ======================== ======================= ==========================================
+
+For every sequence the generator stops unless every shot has the same delay
+bound, no gate is deferred, and that delay equals the value of its own
+tracker, which it computes from the model's FINAL records by the rule of
+the interface specification, section 5.7. The delay must also lie within
+DELAY_MIN and DELAY_MAX and equal the delay that the FINAL record's
+SURF_RANGE carries, and the measured surface error must be the planned one.
+The testbench compares every record, every sum and the delay of every
+sequence with the model, and checks that delay against the limits through
+``+delay_min`` and ``+delay_max``.
+
+5.3 Sustained Rate
+------------------
+
+``dv/model/gen_sustained.py`` writes sustained_large and sustained_small into
+``build/cases``. Each runs 2,048 consecutive triggers with every channel
+enabled, with *N* = 1 for the first half and the build's largest *N* (64
+large, 16 small) after a commit in flight for the second half, so that the
+sums are checked at the full rate. The large build gets a trigger every 768 cycles (500 kHz)
+with a GATE_DELAY of 7,200 samples. The small build runs at its highest
+rate. Its gate of 1,024 samples takes 256 bus cycles, and the next gate may
+open no earlier than 128 cycles after the last bus cycle of a gate
+(interface specification, section 4.3), so it takes a trigger every 384
+cycles (1 MHz) with a GATE_DELAY of 2,400 samples. At that rate a gate whose
+T0 falls a few samples earlier in its beat than the previous shot's T0 is
+deferred by a cycle. The random content is given in the following table, in
+shots per thousand.
+
+===================== ======= ===================================================
+Content               Share   Detail
+===================== ======= ===================================================
+Empty gate            120     Noise only
+Clipped return        120     Surface above full scale
+Ordinary return       760     Random surface bin and lane amplitudes, a bottom in
+                              400 of 1,000
+Early trigger         25      140 to 260 cycles early (large), 20 to 90 (small)
+Missing T0            25      No T0 pulse
+Nav beat missing      20      Never offered
+Nav beat late         20      Offered after the shot's gate has ended
+===================== ======= ===================================================
+
+Stall windows on the record port last 1 to 2,000 cycles, 500 to 6,000
+cycles apart. Four of them last 16 trigger periods plus 2 to 6 more, so the
+output queue fills and records are dropped. The events that ``make cases``
+printed are given in the following table.
+
+============================================ ======= =======
+Event                                        Large   Small
+============================================ ======= =======
+Triggers                                     2,048   2,048
+Records                                      2,034   2,030
+Records dropped (DROPPED)                    14      18
+Records flagged LOST                         4       4
+Deferred gates (DEFERRED)                    54      347
+Missing T0 (T0_MISSING)                      38      50
+Stale nav (NAV_STALE)                        69      90
+Clipped surfaces                             255     241
+Records without a surface                    215     220
+Records with a bottom                        649     672
+Early triggers                               56      56
+Triggers before the previous gate closes     2,047   2,047
+Most shots in the air                        4       3
+Trigger overruns                             0       0
+*N*-shot records                             15      63
+Deferred shots in the second half            22      172
+Dropped records in the second half           9       9
+============================================ ======= =======
+
+The generator stops unless DROPPED, DEFERRED, T0_MISSING and NAV_STALE
+each match its own count and are above 0, every shot has a record or a
+drop, clipped and empty gates, bottoms and LOST records occur, more than
+half the triggers come before the previous gate closes, a late nav beat
+leaves its shot stale, the second half has *N*-shot records with deferred
+shots and dropped records among its shots, and every record's slot is 128
+cycles after its gate's last bus cycle. The testbench checks every record
+and its slot, the nav handshakes, the final counters and every sum against
+the model.
+
+6 Depth Measurement
+===================
+
+The refraction-corrected depth of use case 3 is measured through the records
+by ``make depth-accuracy``. ``dv/model/gen_depth.py`` writes depth_large and
+depth_small into ``build/cases``. Each runs 192 single-shot sequences in six
+segments. Every segment has its own group index, drawn from an equal slice of
+1.33 to 1.36 with the two ends of the range in the first and last segments,
+and written to GROUP_INDEX (rounded to Q2.14) by a commit while the block is
+disabled. Every shot draws a true vertical depth, an incidence angle in air
+of 0 to 30 degrees with a random sign, and the bottom return at the two-way
+in-water slant path of that geometry. One shot in ten is at exactly 0 or
+30 degrees and one in ten lies in water of 0.2 to 1.45 m. The shot's nav beat
+carries the beam sine rounded to Q1.15. The waveforms, scenes and detection
+settings are those of the bottom accuracy cases. The case parameters are
+given in the following table.
+
+============ ======= =========== ======= ======================================
+Case         Rate    Depth       Shots   Surface in the gate
+============ ======= =========== ======= ======================================
+depth_large  500 kHz 0 to 60 m   192     Bins 250 to 550 of 2,048
+depth_small  500 kHz 0 to 50 m   192     Bins 60 to 120 of 1,024
+============ ======= =========== ======= ======================================
+
+The small build's gate of 1,024 samples holds a slant path of about 63 m
+behind a surface at bin 120 (group index 1.36), less than the 64.5 m of a
+60 m depth at 30 degrees. Its depth therefore stops at 50 m, and the
+generator stops unless every bottom lies at least 24 samples before the
+gate end.
+
+The testbench checks every record bit-exact against the model, as in every
+case, and dumps it. ``dv/model/depth_accuracy.py`` then computes, for every
+record with a bottom, the float64 depth and signed horizontal offset from the
+record's own WATER_PATH and the exact angle and group index before their
+quantization:
+
+    *P* = *W* / 256 × *c* / (2 × 1.536 GHz) / *n*, depth = *P* cos θ\
+    :sub:`w`, offset = sign(σ) × *P* sin θ\ :sub:`w`, sin θ\ :sub:`w` = \|sin
+    θ\| / *n*
+
+The DEPTH_MM and HORIZ_MM fields must lie within 2 mm of these. The worst
+error of each field is printed with its case, and the error against the true
+depth of the waveform is printed for information only, because it contains
+the range error of the detectors. A miss of the limit fails the target
+unless *case*\ ``_float64`` is listed in ``dv/tests/known_issues.txt``, and
+the target ends with ``N passed, N failed``. ``.ci/run`` runs it after
+``make test``. The results of ``make depth-accuracy`` are given in the
+following table.
+
+============ ========= ============= ============= ===================== ==========
+Case         Records   Worst depth   Worst offset  Against true depth    Result
+             with a    error (mm)    error (mm)    (information, RMS)
+             bottom
+============ ========= ============= ============= ===================== ==========
+depth_large  172       +1.610        −2.098        17.5 mm               Known
+                                                                         issue
+depth_small  174       −1.474        −1.225        18.7 mm               Pass
+============ ========= ============= ============= ===================== ==========
+
+The worst offset of depth_large (57.4 m, 30 degrees, *n* = 1.34878) misses
+the limit. Of its error, 0.87 mm comes from rounding the group index to
+Q2.14 and 1.23 mm from the arithmetic of section 5.6 of the interface
+specification. The records without a bottom (20 and 18) are all shots in
+water under 1.3 m, flagged SHALLOW but for one in depth_large. They carry
+zero depth and offset and are not counted, so the measured depths start at
+1.4 m (large) and 1.3 m (small). The range unit's own
+testbench also measures the arithmetic alone over its vector set
+(``make range-accuracy``).
+
+7 Formal Proofs
+===============
+
+``make formal`` runs every SymbiYosys job in ``formal`` on the reduced build
+(two channels, 64-sample gates, 4 shots at most, a shot queue of 2), and
+``.ci/run`` runs it after ``make test``. Each job must end in PASS. A failed,
+undecided or timed-out proof (900 s a job) fails the target, as does a
+missing tool, and the target ends with ``N passed, N failed``. The proofs
+take the RTL as it is, so a change to a unit is proved again by the next
+run. Yosys proves only immediate assertions, so every property has a second,
+concurrent form in the bound checkers that run in every simulation. The jobs
+are given in the following table, with the times of one run with two
+parallel jobs.
+
+============ ============== ============================= ======= ===========
+Job          Harness        Engine                        Depth   Time
+============ ============== ============================= ======= ===========
+capture      slr_fv_capture smtbmc bitwuzla, 7 tasks      1       65 s
+record_slot  slr_fv_slot    smtbmc yices                  4       3 s
+accum        slr_fv_accum   smtbmc yices                  8       4 s
+commit       slr_fv_commit  smtbmc yices                  4       71 s
+============ ============== ============================= ======= ===========
+
+Every job is a full k-induction proof at the depth given, not a bounded
+one. The capture harness holds one invariant bit per property and helper
+lemma. Each of its seven tasks proves a slice of the bits while it assumes
+that every bit held in the cycle before, so that the tasks together prove
+all bits inductive from the first cycle after reset.
+
+7.1 Properties
+--------------
+
+The five properties, the assertions that prove them and their concurrent
+forms are given in the following table. Checker assertions are in
+``rtl/chk``.
+
+=================== ======================================== ============================================
+Property            Proved by (job: assertion)               Concurrent form (checker: assertion)
+=================== ======================================== ============================================
+One record per      capture: RETIRE_OLDEST, REF_COUNT and     slr_capture_chk: a_count_step,
+trigger             the REF chain (each accepted trigger      a_retire_occupied, a_one_gate_end.
+                    leaves the shot queue once, in order),    slr_regs_chk: a_slot_after_gate_end,
+                    GATE_END_SHOT. record_slot: a_slot_time,  a_slot_only_after_gate_end,
+                    a_slot_one_outcome, a_owed,               a_slot_exclusive, a_single_slot
+                    a_record_shot (one push or drop per end
+                    of gate, of its shot), a_records_counted
+                    and a_dropped_counted
+Latency bound       capture: GATE_END_LATENCY_OK (end of      slr_capture_chk: a_gate_end_latency.
+                    gate 2 cycles after the last bus          slr_regs_chk: a_slot_after_gate_end,
+                    cycle). record_slot: a_slot_time (push    a_slot_only_after_gate_end,
+                    or drop 125 edges later), so the record   a_record_visible
+                    is offered 128 cycles after the gate
+No accumulator      accum: a_no_wrap, a_no_overflow,          slr_accum_chk: a_no_wrap
+wrap                a_sum_bound, for any bin and sequences
+                    of 1 to MAX_SHOTS shots
+Atomic shadow       commit: a_staged, a_active, a_sw_locked,  slr_regs_chk: a_settings_locked,
+updates             a_gain_bank, a_decay_bank, a_shot_copy.   a_staged_at_step1, a_active_at_step2,
+                    capture: STEP2_MARKED                     a_staged_whole_at_step1,
+                                                              a_active_whole_at_step2,
+                                                              a_generation_ahead.
+                                                              slr_capture_chk:
+                                                              a_shot_one_generation
+Tracked gate within capture: DELAY_LIMITS, for any value      slr_capture_chk: a_delay_limits,
+its limits          on the tracker input                      a_placed_delay. slr_range_chk:
+                                                              a_track_within_step
+=================== ======================================== ============================================
+
+The commit job's a_shot_copy, whose concurrent form is
+a_shot_one_generation, states that every accepted shot takes all its
+placement settings from one generation of the staged copy.
+
+7.2 Cuts and Assumptions
+------------------------
+
+Each harness cuts the design at a unit boundary and constrains the cut
+inputs by assumptions. Every assumption is a property that another job
+proves, as given in the following table. The tracker value, the sample bus,
+T0, the triggers, the register port and the record port's ready are left
+free.
+
+=============== =================================================== =========================
+Harness         Assumption at the cut                               Discharged by
+=============== =================================================== =========================
+slr_fv_slot     End-of-gate pulses come GATE_SPACING + GATE_BEATS   capture: GATE_END_SPACING
+                − 1 cycles or more apart
+slr_fv_accum    Gates of GATE_BEATS beats on consecutive cycles,    capture: OUT_FRAME,
+                first and last beats marked, GATE_GAP_MIN (4)       GATE_SPACING_OK (128
+                idle cycles or more between gates                   cycles or more)
+slr_fv_accum    *N* of 1 to MAX_SHOTS, *k* below *N*, and each      capture: OUT_SEQUENCE
+                shot starts a sequence or follows the shot before
+                it in the same sequence
+slr_fv_accum    Baseline-subtracted samples within ±4,095           capture: OUT_SAMPLES
+slr_fv_accum    The followed bin is held constant                   None needed: the bin is
+                                                                    free, so the result holds
+                                                                    for every bin
+slr_fv_commit   The capture unit is not idle in the cycle after     capture: NOT_IDLE
+                it accepts a trigger
+slr_fv_capture  The staged copy changes only at commit step 1, to   commit: a_staged
+                the software copy, or with the block disabled and
+                idle
+slr_fv_capture  The software copy holds while a commit waits for    commit: a_sw_locked
+                step 1
+slr_fv_capture  All invariant bits held in the cycle before         The seven tasks together
+=============== =================================================== =========================
+
+The properties are not proved on the large and small builds. There the
+bound checkers check their concurrent forms in every simulation.
+
+8 Mutants
+=========
+
+``make mutants`` applies each one-line fault of ``dv/mutants/mutants.tsv``
+to a copy of the design and runs its catching test on the first seed. The
+rows are deliberate test bugs, drawn by ``dv/mutants/draw_mutants.sh`` and
+never switches in the product. A row whose line has moved is found by its
+text, at the occurrence nearest the drawn line where the text repeats. A row
+whose text is gone is not run and fails the target until it leaves the
+table. A mutant is killed when its test fails, by a check or by the
+testbench's cycle watchdog. A build error or a wall-clock time-out is no
+kill. The target ends with ``N passed, N failed``.
+
+A surviving mutant is waived only when it is proved equivalent to the
+design. Each waiver in ``dv/mutants/waivers.txt`` names an eqy job in
+``dv/mutants/eqy``, and ``make mutants`` runs that job for both builds
+whatever the mutant's test does. The runner writes the build's file list
+as the reference and the same list with the unit's file replaced by a copy
+that carries the row's new text as the mutated design. Submodules whose
+source is the same file on both sides are black boxes in both, so their
+ports are still compared. Each partition is proved by temporal induction of
+up to 5 steps. A proof that fails, cannot run or does not finish in 600 s
+fails the waiver and the target. The waivers are given in the following
+table.
+
+====== ======================== ====================== =====================================
+Row    Unit file                eqy job                Reason it is equivalent
+====== ======================== ====================== =====================================
+M19    rtl/slr_surf_fit.sv      M19.eqy (518           The lane index is one bit wide, so
+                                partitions, 4 min)     NUM_LANES + 1 and NUM_LANES − 1 are
+                                                       the same value
+M28    rtl/slr_range_snell.sv   M28.eqy (22            At a quotient equal to SIN_MAX both
+                                partitions, 18 s)      comparisons select SIN_MAX
+====== ======================== ====================== =====================================
+
+Both jobs fail, as they must, on the non-equivalent rows of the same units
+(M20 and M29).
+
+9 Coverage
+==========
+
+``make coverage`` runs the test list in Verilator, merges the line, branch
+and cover-point data of the passing runs, and reads it with
+``dv/scripts/coverage_report.py``. Tests marked ``nocoverage`` are left out.
+Lines and branches of ``rtl/*.sv`` must each reach 90%. An exclusion in
+``dv/tests/coverage_waivers.txt`` removes unreached lines that no input can
+reach, each with its reason, and an exclusion that no longer covers an
+unreached line fails the target, so one that an edit has moved is found.
+Every cover point of ``dv/tests/cover_points.txt`` must be hit by a passing
+run. The target ends with ``N passed, N failed``. The figures of
+``make coverage`` are given in the following table.
+
+============== ===================== =======
+Measure        Result                Target
+============== ===================== =======
+Runs           240 passed, 0 failed  All
+Lines          98.1% (2,677 / 2,728) 90%
+Branches       95.6% (1,163 / 1,216) 90%
+Cover points   18 of 18 hit          All
+Exclusions     6, 24 lines           Reasons
+============== ===================== =======
