@@ -36,6 +36,9 @@ KEPT = 8
 WIDTH_LIMIT = 63
 CONF_LIMIT = 31
 FRACTION_LIMIT = 128
+# Filter support of output bin b: input bins b - 11 to b + 12 (section 5.3)
+FILTER_LEAD = 11
+FILTER_LAG = 12
 POSITION_LIMIT = (1 << 20) - 1
 WATER_PATH_LIMIT = (1 << 18) - 1
 AMP_LIMIT = 0xFFFF
@@ -192,6 +195,11 @@ def parabola_fraction(a, p, q):
     return 0
 
 
+def edge_bin(m, gate):
+    """The fit reads bins m - 1 to m + 1, whose filter support leaves the gate."""
+    return m - 1 - FILTER_LEAD < 0 or m + 1 + FILTER_LAG > gate - 1
+
+
 def clamp(value, low, high):
     return low if value < low else high if value > high else value
 
@@ -310,8 +318,8 @@ def search(y, gain, noise, settings, decay, green, nir):
     result.amplitude = chosen.amplitude
     result.width = chosen.width
     result.conf = chosen.conf
-    result.edge = m == gate - 1
-    if not result.edge:
+    result.edge = edge_bin(m, gate)
+    if 0 < m < gate - 1:
         result.fraction = parabola_fraction(int(residual[m - 1]), int(residual[m]),
                                             int(residual[m + 1]))
     result.position = clamp(256 * m + result.fraction + settings.offset_green, 0,

@@ -97,10 +97,11 @@ def test_runs_in_one_beat():
     # Largest m is 56. Fit a = r(55) = 20, p = 140, q = r(57) = 60: num = 40,
     # den = 2 (280 - 80) = 400, frac = floor(10240 / 400) = 25.
     # pos = 256 * 56 + 25 = 14361, water_path = 14361 - 2560 = 11801.
+    # m = 56 >= S - 13 = 51, so the bottom is flagged BOT_EDGE and still fitted.
     assert result.found and result.peak == 56 and result.fraction == 25
     assert result.position == 14361 and result.water_path == 11801
     assert result.amplitude == 140 and result.width == 3 and result.conf == 5
-    assert not result.edge
+    assert result.edge
     assert result.fields() == {"WATER_PATH": 11801, "BOT_AMP": 140, "BOT_WIDTH": 3, "CONF": 5}
 
 
@@ -370,8 +371,9 @@ def test_gate_end():
 
     # Peak at S - 2 is fitted with q = r(63): a = 150, p = 300, q = 200,
     # num = 50, den = 500, frac = floor(12800 / 500) = 25. pos = 15897.
+    # BOT_EDGE, because m >= S - 13 = 51.
     result = run({61: 150, 62: 300, 63: 200})
-    assert not result.edge and result.fraction == 25 and result.position == 15897
+    assert result.edge and result.fraction == 25 and result.position == 15897
     assert result.water_path == 14873
 
     # Two candidates close in the gate's last beat (60..63): 57 closes at its
@@ -379,12 +381,42 @@ def test_gate_end():
     result = run({57: 200, 62: 180})
     assert [summary(c) for c in result.candidates] == [(57, 61, 1, 57, 200, 8),
                                                        (62, 63, 1, 62, 180, 7)]
-    assert result.peak == 62 and not result.edge and result.water_path == 14848
+    assert result.peak == 62 and result.edge and result.water_path == 14848
 
     # A one-bin candidate at the last bin alone.
     result = run({63: 101})
     assert [summary(c) for c in result.candidates] == [(63, 63, 1, 63, 101, 4)]
     assert result.edge
+
+    # The last bin clear of the edge is S - 14 = 50, whose fit reads y(51),
+    # filtered from input bins 40 to 63. m = 51 reads y(52), which needs bin 64.
+    result = run({50: 200})
+    assert result.peak == 50 and not result.edge
+    result = run({51: 200})
+    assert result.peak == 51 and result.edge
+
+
+def test_gate_start():
+    # s = 0, blank 0: candidates open from bin 1. The fit at m reads y(m - 1),
+    # filtered from input bins m - 12 on, so m <= 11 is flagged BOT_EDGE and
+    # m = 12 is the first bin clear of it. Single bins of 200 have no fraction.
+    gate = 64
+    green = LaneSurface(True, start=0, peak=0, position=0)
+    settings = BottomSettings(blank=0, factor=FACTOR, window=4)
+
+    def run(values):
+        y = lane(gate, {0: 1000, **values})
+        return bottom.search(y, flat_gain(gate), NOISE, settings, zero_decay(), green, NONE)
+
+    for peak, edge in ((1, True), (11, True), (12, False), (13, False)):
+        result = run({peak: 200})
+        assert result.found and result.peak == peak and result.edge == edge, (peak, result.edge)
+        assert result.fraction == 0 and result.position == 256 * peak
+
+    # m = 1 is fitted with a = r(0) = 1000, p = 300, q = r(2) = 200: den =
+    # 2 (600 - 1200) < 0, so the fraction is 0.
+    result = run({1: 300, 2: 200})
+    assert result.peak == 1 and result.edge and result.fraction == 0
 
 
 def test_limits_and_confidence():

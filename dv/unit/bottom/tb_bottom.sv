@@ -29,6 +29,8 @@ module tb_bottom;
   localparam int RUN_CYCLES = BEATS + BOTTOM_LATENCY + 4;
   localparam int CONF_HIGH = 31;
   localparam int RANDOM_W = 2048;
+  localparam int FILTER_LEAD = 11;
+  localparam int FILTER_LAG = 12;
 
   typedef enum int {
     TABLE_ZERO,
@@ -117,6 +119,7 @@ module tb_bottom;
   int           model_candidates;
   int           model_start_lane;
   int           model_merged;
+  int           model_peak;
 
   int           errors;
   int           gates_run;
@@ -129,6 +132,10 @@ module tb_bottom;
   int           stat_shallow;
   int           stat_overflow;
   int           stat_edge;
+  int           stat_edge_start;
+  int           stat_edge_end;
+  int           stat_inner_first;
+  int           stat_inner_last;
   int           stat_conf_full;
   int           stat_resets;
   int           stat_step           [        4];
@@ -215,6 +222,7 @@ module tb_bottom;
     result = '0;
     model_candidates = 0;
     model_merged = 0;
+    model_peak = -1;
 
     // Start rule
     if (gate_has[LANE_NIR] && (!gate_has[LANE_GREEN]
@@ -339,9 +347,10 @@ module tb_bottom;
     pos = 256 * longint'(chosen) + frac + longint'(offset_value(gate_set.lane_offset[LANE_GREEN]));
     pos = clamp_long(pos, 0, longint'(POS_HIGH));
     pos_start = longint'(gate_pos[model_start_lane]);
+    model_peak = chosen;
 
     result.found = 1'b1;
-    result.edge_hit = chosen == S - 1;
+    result.edge_hit = chosen - 1 - FILTER_LEAD < 0 || chosen + 1 + FILTER_LAG > S - 1;
     result.pos = POS_W'(pos);
     result.amp = FILT_W'(peak);
     result.width = WIDTH_W'(chosen_width);
@@ -672,6 +681,10 @@ module tb_bottom;
           else if (model_start_lane >= 0) stat_no_bottom++;
           if (expected.shallow) stat_shallow++;
           if (expected.edge_hit) stat_edge++;
+          if (expected.found && expected.edge_hit && model_peak < S / 2) stat_edge_start++;
+          if (expected.found && expected.edge_hit && model_peak >= S / 2) stat_edge_end++;
+          if (expected.found && model_peak == FILTER_LEAD + 1) stat_inner_first++;
+          if (expected.found && model_peak == S - FILTER_LAG - 2) stat_inner_last++;
           if (expected.found && int'(expected.conf) == CONF_HIGH) stat_conf_full++;
         end
       end else begin
@@ -786,6 +799,26 @@ module tb_bottom;
           gate_y[S-1] = 900;
         end
       endcase
+      gate_set.bot_width_min = WIDTH_W'(1);
+      run_gate();
+    end
+  endtask
+
+  // Bottoms whose fit reads a bin with filter support outside the gate, at
+  // both ends, and the first and last bins clear of it
+  task automatic test_edge_bins();
+    int peaks[12] = '{1, 2, 6, 11, 12, 13, -14, -13, -12, -6, -2, -1};
+    foreach (peaks[index]) begin
+      int peak;
+      peak = (peaks[index] < 0) ? S + peaks[index] : peaks[index];
+      if (peak < S / 2) begin
+        plain_residual(0, 0, 100);
+        gate_set.bot_blank = BLANK_W'(rand_range(0, peak - 1));
+      end else begin
+        plain_residual(rand_range(0, S - 200), rand_range(0, 40), 100);
+      end
+      fill(peak - 1, 3, rand_range(200, 600));
+      gate_y[peak] = 900;
       gate_set.bot_width_min = WIDTH_W'(1);
       run_gate();
     end
@@ -1123,6 +1156,7 @@ module tb_bottom;
     test_gaps();
     test_overflow();
     test_gate_end();
+    test_edge_bins();
     test_blanking();
     test_nir_start();
     test_green_fallback();
@@ -1158,11 +1192,15 @@ module tb_bottom;
     $display("tb_bottom: turbid water shallow without its table %0d, clear with it %0d",
              stat_shallow_turbid, stat_clear_turbid);
     $display("tb_bottom: return merged into the surface flagged %0d", stat_shallow_merged);
+    $display("tb_bottom: edge at the start %0d, at the end %0d, first and last inner bins %0d %0d",
+             stat_edge_start, stat_edge_end, stat_inner_first, stat_inner_last);
     if (stat_found == 0 || stat_no_bottom == 0 || stat_no_start == 0 || stat_nir == 0
         || stat_green == 0 || stat_shallow == 0 || stat_overflow == 0 || stat_edge == 0
         || stat_resets == 0 || stat_step[0] == 0 || stat_step[1] == 0 || stat_step[2] == 0
         || stat_step[3] == 0 || stat_frac_pos == 0 || stat_frac_neg == 0
-        || stat_shallow_turbid == 0 || stat_clear_turbid == 0 || stat_shallow_merged == 0) begin
+        || stat_shallow_turbid == 0 || stat_clear_turbid == 0 || stat_shallow_merged == 0
+        || stat_edge_start == 0 || stat_edge_end == 0 || stat_inner_first == 0
+        || stat_inner_last == 0) begin
       errors++;
       $error("tb_bottom: a case of the test did not occur");
     end
