@@ -1440,6 +1440,78 @@ def case_shallow(build, name, seed):
 
 
 # ------------------------------------------------------------------------------
+# bot_edge: bottoms whose fit reads filter support outside the gate
+# ------------------------------------------------------------------------------
+# The fit reads y(m - 1) to y(m + 1), filtered from input bins m - 12 to m + 13
+EDGE_FIRST_CLEAR = 12
+EDGE_LAST_CLEAR_FROM_END = 14
+
+
+def case_bot_edge(build, name, seed):
+    scn = Scenario(name, build, 60000, seed)
+    gate = scn.figures.gate
+    # A short blanking lets a bottom under a surface at the gate's start open
+    # a candidate before bin 11
+    values = bottom_profile(build, {regs.BOT_BLANK: 3})
+    table = smooth_gain(seed)
+    water = Wave(volume=30.0, decay=30.0, bottom_amp=300.0)
+    late_surface = gate - 150.0
+    positions = [0.3, 0.8, 60.0, 0.3 * gate, late_surface - 0.5]
+    decay = surface_decay(values, table, build, waves=[water], positions=positions)
+    start = setup(scn, values, table, decay=decay)
+
+    # (surface, bottom depth, end the bottom is at or None): an input peak at
+    # gate - 0.5 + u filters to a peak at bin gate - 1 + u
+    plan = [
+        (0.5, 7.0, "start"),
+        (0.8, 9.5, "start"),
+        (0.3, 8.5, "start"),
+        (0.5, 20.0, None),
+        (late_surface, gate - 0.5 - 4.0 - late_surface, "end"),
+        (late_surface, gate - 0.5 - 0.5 - late_surface, "end"),
+        (late_surface, gate - 0.5 + 1.5 - late_surface, "end"),
+        (late_surface, gate - 0.5 - 9.0 - late_surface, "end"),
+        (late_surface, gate - 0.5 - 30.0 - late_surface, None),
+        (0.3 * gate, 80.0, None),
+    ]
+    cycle = start
+    shots_at = []
+    for surface, depth, end in plan:
+        scn.trigger(cycle, dataclasses.replace(water, surface=surface, bottom=depth))
+        shots_at.append(cycle)
+        cycle += 1000
+
+    def checks(result):
+        require_one_record_per_trigger(result)
+        by_trigger = {shot.trigger: shot for shot in result.shots}
+        ends = {"start": 0, "end": 0}
+        for at, (surface, depth, end) in zip(shots_at, plan):
+            shot = by_trigger[at]
+            where = f"seq {shot.seq}"
+            found = shot.bottom
+            require(found.found and not shot.flags & FLAG["NO_BOTTOM"], f"{where}: no bottom")
+            require(not shot.flags & FLAG["SHALLOW"], f"{where}: SHALLOW")
+            if end is None:
+                require(not shot.flags & FLAG["BOT_EDGE"], f"{where}: BOT_EDGE at m {found.peak}")
+                require(EDGE_FIRST_CLEAR <= found.peak <= gate - EDGE_LAST_CLEAR_FROM_END,
+                        f"{where}: m {found.peak}")
+                require_bottom(shot, depth)
+                continue
+            require(shot.flags & FLAG["BOT_EDGE"], f"{where}: no BOT_EDGE at m {found.peak}")
+            if end == "start":
+                require(found.peak < EDGE_FIRST_CLEAR, f"{where}: m {found.peak}")
+                require(shot.flags & FLAG["SURF_EDGE"], f"{where}: surface not at the edge")
+                require(abs(found.water_path / 256.0 - depth) < 3.0,
+                        f"{where}: water path {found.water_path / 256.0:.2f}, depth {depth}")
+            else:
+                require(found.peak > gate - EDGE_LAST_CLEAR_FROM_END, f"{where}: m {found.peak}")
+                require(not shot.flags & FLAG["SURF_EDGE"], f"{where}: SURF_EDGE")
+            ends[end] += 1
+        require(ends == {"start": 3, "end": 4}, f"BOT_EDGE shots {ends}")
+    return complete(scn, checks)
+
+
+# ------------------------------------------------------------------------------
 # nav_in_air: beam sines with three shots in air (DR-2)
 # ------------------------------------------------------------------------------
 def case_nav_in_air(build, name, seed):
@@ -1691,6 +1763,7 @@ CASE_TABLE = {
     "shallow": case_shallow,
     "tracker_n1": case_tracker_n1,
     "tracker_n4": case_tracker_n4,
+    "bot_edge": case_bot_edge,
 }
 
 # Cases made for one build only
