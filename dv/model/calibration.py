@@ -34,6 +34,30 @@ NOISE_ESTIMATE = 71
 RATIO_FLOOR = 1e-4
 
 
+# Green lane offset: sub-bin phases of the lone pulse, its peak in lane counts
+# and the bins around it
+OFFSET_PHASES = 64
+OFFSET_AMPLITUDE = 1000.0
+OFFSET_SPAN = 96
+
+
+def green_offset(coefficients, shift, sigma, phases=OFFSET_PHASES):
+    """Q8.8 green LANE_OFFSET of a lane without delay (section 5.4): the mean
+    of 256 c - (256 m + frac) over sub-bin phases of a noise-free Gaussian of
+    sigma at c, through the matched filter and the green fraction."""
+    coefficients = [c - 4096 if c & 0x800 else c for c in (int(c) & 0xFFF for c in coefficients)]
+    bins = np.arange(OFFSET_SPAN, dtype=np.float64)
+    total = 0.0
+    for phase in range(phases):
+        centre = OFFSET_SPAN / 2 + phase / phases
+        lane = np.rint(OFFSET_AMPLITUDE * np.exp(-0.5 * ((bins - centre) / sigma) ** 2))
+        filtered = dsp.matched_filter(lane.astype(np.int64), coefficients, shift)
+        peak = int(np.argmax(filtered))
+        fitted = dsp.fraction(filtered, peak, dsp.GREEN_FIT)
+        total += 256.0 * centre - (256 * peak + fitted)
+    return int(round(total / phases))
+
+
 def settings_copy(values, build):
     table = regs.setting_table(FIGURES[build])
     copy = regs.default_copy(FIGURES[build])

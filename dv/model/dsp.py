@@ -168,6 +168,54 @@ def matched_filter(lane, coefficients, shift):
 # ------------------------------------------------------------------------------
 # Surface (section 5.4)
 # ------------------------------------------------------------------------------
+# Filter support of output bin b: input bins b - 11 to b + 12 (section 5.3)
+FILTER_LEAD = 11
+FILTER_LAG = 12
+
+
+@dataclass(frozen=True)
+class Fit:
+    """Fraction rule of a lane: tail correction c = floor(weight t / 16),
+    with t = y(m + lead), and the fraction limit."""
+    limit: int = 128
+    tail_lead: int = None
+    tail_weight: int = 0
+
+
+NIR_FIT = Fit()
+GREEN_FIT = Fit(limit=255, tail_lead=8, tail_weight=5)
+
+
+def fit_bins(peak, fit):
+    bins = [peak - 1, peak, peak + 1]
+    if fit.tail_lead is not None:
+        bins.append(peak + fit.tail_lead)
+    return bins
+
+
+def fit_at_edge(peak, gate, fit):
+    """A bin read by the fit is filtered from input outside the gate."""
+    return any(b - FILTER_LEAD < 0 or b + FILTER_LAG > gate - 1 for b in fit_bins(peak, fit))
+
+
+def fraction(filtered, peak, fit):
+    gate = len(filtered)
+    if not 0 < peak < gate - 1:
+        return 0
+    a = int(filtered[peak - 1])
+    p = int(filtered[peak])
+    q = int(filtered[peak + 1])
+    correction = 0
+    if fit.tail_lead is not None and peak + fit.tail_lead <= gate - 1:
+        correction = (fit.tail_weight * int(filtered[peak + fit.tail_lead])) >> 4
+    numerator = q - a - correction
+    denominator = 2 * (2 * p - a - q)
+    if denominator <= 0:
+        return 0
+    magnitude = min(fit.limit, (256 * abs(numerator)) // denominator)
+    return magnitude if numerator >= 0 else -magnitude
+
+
 @dataclass
 class Surface:
     found: bool
@@ -188,7 +236,7 @@ def thresholds(settings, lane_noise, gain):
     return green, nir
 
 
-def surface(filtered, threshold, clip, window, offset):
+def surface(filtered, threshold, clip, window, offset, fit=NIR_FIT):
     gate = len(filtered)
     above = filtered > threshold
     hits = np.flatnonzero(above)
@@ -198,17 +246,8 @@ def surface(filtered, threshold, clip, window, offset):
     end = min(start + window - 1, gate - 1)
     peak = start + int(np.argmax(filtered[start:end + 1]))
 
-    fraction = 0
-    if 0 < peak < gate - 1:
-        a = int(filtered[peak - 1])
-        p = int(filtered[peak])
-        q = int(filtered[peak + 1])
-        numerator = q - a
-        denominator = 2 * (2 * p - a - q)
-        if denominator > 0:
-            magnitude = min(128, (256 * abs(numerator)) // denominator)
-            fraction = magnitude if numerator >= 0 else -magnitude
-    position = min(max(256 * peak + fraction + offset, 0), LIMIT_20)
+    fitted = fraction(filtered, peak, fit)
+    position = min(max(256 * peak + fitted + offset, 0), LIMIT_20)
 
     below = np.flatnonzero(~above[start:])
     width = int(below[0]) if below.size else gate - start
@@ -216,12 +255,12 @@ def surface(filtered, threshold, clip, window, offset):
         found=True,
         start=start,
         peak=peak,
-        fraction=fraction,
+        fraction=fitted,
         position=position,
         width=min(width, WIDTH_LIMIT),
         amplitude=int(filtered[peak]),
         clipped=bool(clip[start:end + 1].any()),
-        edge=start == 0 or peak == gate - 1,
+        edge=start == 0 or fit_at_edge(peak, gate, fit),
     )
 
 
@@ -235,8 +274,9 @@ def process(samples, clip, noise, count, settings, figures, table):
     green_thr, nir_thr = thresholds(settings, lane_noise, gain)
     green_offset, nir_offset = settings.lane_offset
     window = settings.surf_window
-    green = surface(green_y, green_thr, lane_clip[0], window, green_offset)
-    nir = surface(nir_y, np.full(figures.gate, nir_thr), lane_clip[1], window, nir_offset)
+    green = surface(green_y, green_thr, lane_clip[0], window, green_offset, GREEN_FIT)
+    nir = surface(nir_y, np.full(figures.gate, nir_thr), lane_clip[1], window, nir_offset,
+                  NIR_FIT)
     return {
         "lane_noise": lane_noise,
         "thr_nir": int(nir_thr),

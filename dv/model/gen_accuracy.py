@@ -21,6 +21,7 @@ from pathlib import Path
 
 import numpy as np
 
+import calibration
 import casefile
 import regs
 import waveforms
@@ -210,9 +211,12 @@ def program(plan, instrument):
     # Instrument delay: the T0 of section 4.2 is the threshold crossing on the
     # leading edge, which comes before the true outgoing pulse by a constant lag.
     # The lag is computed once from the nominal T0 shape and folded into the
-    # lane offsets with the half-bin centre of the symmetric template.
+    # lane offsets with the half-bin centre of the symmetric template. The
+    # green lane's centre also holds the tail correction of a lone pulse.
     lag = waveforms.t0_lag(instrument, threshold)
-    offset = signed16(HALF_BIN - int(round(256.0 * lag)))
+    green_centre = calibration.green_offset(coefficients, green_shift, instrument.pulse_sigma)
+    green_offset = signed16(green_centre - int(round(256.0 * lag)))
+    nir_offset = signed16(HALF_BIN - int(round(256.0 * lag)))
     nominal = int(round(instrument.fire_delay + instrument.fire_spread / 2 - lag))
 
     enable = (1 << figures.channels) - 1
@@ -236,7 +240,7 @@ def program(plan, instrument):
         regs.FILT_SHIFT: green_shift | nir_shift << 8,
         regs.SURF_FACTOR: green_factor | nir_factor << 16,
         regs.SURF_WINDOW: SURF_WINDOW,
-        regs.LANE_OFFSET: offset | offset << 16,
+        regs.LANE_OFFSET: green_offset | nir_offset << 16,
     })
     for tap in range(TAPS):
         values[regs.COEF_GREEN + 4 * tap] = int(coefficients[tap]) & 0xFFF

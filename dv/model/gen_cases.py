@@ -91,6 +91,11 @@ def profile(build, changes=None):
     })
     for channel, weight in enumerate(weights):
         values[regs.WEIGHT + 4 * channel] = weight
+    green = template(400, 2.5)
+    nir = template(600, 1.8, lobe=40)
+    # The green offset holds the tail correction of a lone pulse of the
+    # waves' width (section 5.4)
+    green_offset = calibration.green_offset(green, filt & 0x1F, Wave.sigma)
     values.update({
         regs.COMBINE_SHIFT: combine,
         regs.NIR_GAIN: nir_gain,
@@ -98,15 +103,13 @@ def profile(build, changes=None):
         regs.FILT_SHIFT: filt,
         regs.SURF_FACTOR: factor,
         regs.SURF_WINDOW: 16,
-        regs.LANE_OFFSET: 128 | ((128 - 40) & 0xFFFF) << 16,
+        regs.LANE_OFFSET: green_offset | ((128 - 40) & 0xFFFF) << 16,
         regs.BOT_BLANK: 24,
         regs.BOT_FACTOR: bottom_factor,
         regs.BOT_WIDTH: 3 | 63 << 8,
         regs.SHALLOW_LIMIT: 3,
         regs.DECAY_STEP: 3,
     })
-    green = template(400, 2.5)
-    nir = template(600, 1.8, lobe=40)
     for tap in range(regs.TAPS):
         values[regs.COEF_GREEN + 4 * tap] = green[tap]
         values[regs.COEF_NIR + 4 * tap] = nir[tap]
@@ -618,6 +621,51 @@ def case_edge_start(build, name, seed):
         require(shots[5].flags & FLAG["SURF_CLIPPED"], "clipped at the start")
         for index in (4, 6):
             require(not shots[index].flags & FLAG["SURF_EDGE"], f"seq {index}: no edge")
+        require_one_record_per_trigger(result)
+    return complete(scn, checks)
+
+
+# ------------------------------------------------------------------------------
+# surf_edge: surface fits that read filter support outside the gate
+# ------------------------------------------------------------------------------
+def surface_at_edge(surface, gate, lane):
+    """SURF_EDGE of section 5.4 from the lane's threshold crossing and peak."""
+    last_clear = gate - 21 if lane == "green" else gate - 14
+    return surface.start == 0 or surface.peak < 12 or surface.peak > last_clear
+
+
+def case_surf_edge(build, name, seed):
+    scn = Scenario(name, build, 60000, seed)
+    values = profile(build)
+    start = setup(scn, values, gain_table(seed))
+    gate = scn.figures.gate
+    # (wave, reported lane, SURF_EDGE, region the peak must lie in)
+    plan = [
+        (Wave(surface=10.0), "nir", True, (1, 11)),
+        (Wave(surface=9.5, nir=0.0), "green", True, (1, 11)),
+        (Wave(surface=14.0), "nir", False, (12, 20)),
+        (Wave(surface=14.0, nir=0.0), "green", False, (12, 20)),
+        (Wave(surface=gate - 9.0), "nir", True, (gate - 13, gate - 2)),
+        (Wave(surface=gate - 18.0), "nir", False, (gate - 24, gate - 14)),
+        (Wave(surface=gate - 16.0, nir=0.0), "green", True, (gate - 20, gate - 14)),
+        (Wave(surface=gate - 26.0, nir=0.0), "green", False, (gate - 32, gate - 21)),
+    ]
+    for index, (wave, _, _, _) in enumerate(plan):
+        scn.trigger(start + 1000 * index, wave)
+
+    def checks(result):
+        shots = result.shots
+        for index, (wave, lane, edge, (low, high)) in enumerate(plan):
+            shot = shots[index]
+            where = f"seq {shot.seq}"
+            surface = shot.lanes[lane]
+            require(reported(shot) is surface, f"{where}: reported lane is not {lane}")
+            require(bool(shot.flags & FLAG["SURF_NIR"]) == (lane == "nir"), f"{where}: SURF_NIR")
+            require(surface.start > 0, f"{where}: crossing at bin 0")
+            require(low <= surface.peak <= high, f"{where}: m {surface.peak} outside {low}..{high}")
+            require(surface_at_edge(surface, gate, lane) == edge, f"{where}: rule at m {surface.peak}")
+            require(bool(shot.flags & FLAG["SURF_EDGE"]) == edge,
+                    f"{where}: SURF_EDGE {bool(shot.flags & FLAG['SURF_EDGE'])} at m {surface.peak}")
         require_one_record_per_trigger(result)
     return complete(scn, checks)
 
@@ -1764,6 +1812,7 @@ CASE_TABLE = {
     "tracker_n1": case_tracker_n1,
     "tracker_n4": case_tracker_n4,
     "bot_edge": case_bot_edge,
+    "surf_edge": case_surf_edge,
 }
 
 # Cases made for one build only

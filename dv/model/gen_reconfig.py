@@ -31,6 +31,7 @@ from pathlib import Path
 import numpy as np
 
 import bottom
+import calibration
 import casefile
 import dsp
 import regs
@@ -134,6 +135,11 @@ def profile(build, changes=None):
     })
     for channel, weight in enumerate(weights):
         values[regs.WEIGHT + 4 * channel] = weight
+    green = template(400, 2.5)
+    nir = template(600, 1.8, lobe=40)
+    # The green offset holds the tail correction of a lone pulse of the
+    # waves' width (section 5.4)
+    green_offset = calibration.green_offset(green, filt & 0x1F, Wave.sigma)
     values.update({
         regs.COMBINE_SHIFT: combine,
         regs.NIR_GAIN: nir_gain,
@@ -141,15 +147,13 @@ def profile(build, changes=None):
         regs.FILT_SHIFT: filt,
         regs.SURF_FACTOR: factor,
         regs.SURF_WINDOW: 16,
-        regs.LANE_OFFSET: 128 | ((128 - 40) & 0xFFFF) << 16,
+        regs.LANE_OFFSET: green_offset | ((128 - 40) & 0xFFFF) << 16,
         regs.BOT_BLANK: 24,
         regs.BOT_FACTOR: bottom_factor,
         regs.BOT_WIDTH: 3 | 63 << 8,
         regs.SHALLOW_LIMIT: 3,
         regs.DECAY_STEP: 2,
     })
-    green = template(400, 2.5)
-    nir = template(600, 1.8, lobe=40)
     for tap in range(regs.TAPS):
         values[regs.COEF_GREEN + 4 * tap] = green[tap]
         values[regs.COEF_NIR + 4 * tap] = nir[tap]
