@@ -639,33 +639,40 @@ def case_surf_edge(build, name, seed):
     values = profile(build)
     start = setup(scn, values, gain_table(seed))
     gate = scn.figures.gate
-    # (wave, reported lane, SURF_EDGE, region the peak must lie in)
+    # (reported lane, peak bin m, SURF_EDGE). A return at m + 0.5 filters to
+    # its largest y in bin m, on both sides of each limit of the rule.
     plan = [
-        (Wave(surface=10.0), "nir", True, (1, 11)),
-        (Wave(surface=9.5, nir=0.0), "green", True, (1, 11)),
-        (Wave(surface=14.0), "nir", False, (12, 20)),
-        (Wave(surface=14.0, nir=0.0), "green", False, (12, 20)),
-        (Wave(surface=gate - 9.0), "nir", True, (gate - 13, gate - 2)),
-        (Wave(surface=gate - 18.0), "nir", False, (gate - 24, gate - 14)),
-        (Wave(surface=gate - 16.0, nir=0.0), "green", True, (gate - 20, gate - 14)),
-        (Wave(surface=gate - 26.0, nir=0.0), "green", False, (gate - 32, gate - 21)),
+        ("nir", 11, True),
+        ("nir", 12, False),
+        ("green", 11, True),
+        ("green", 12, False),
+        ("nir", gate - 14, False),
+        ("nir", gate - 13, True),
+        ("nir", gate - 3, True),
+        ("green", gate - 21, False),
+        ("green", gate - 20, True),
+        # The green lane alone would be at the edge here
+        ("nir", gate - 18, False),
     ]
-    for index, (wave, _, _, _) in enumerate(plan):
+    for index, (lane, peak, _) in enumerate(plan):
+        wave = Wave(surface=peak + 0.5, nir=800.0 if lane == "nir" else 0.0)
         scn.trigger(start + 1000 * index, wave)
 
     def checks(result):
         shots = result.shots
-        for index, (wave, lane, edge, (low, high)) in enumerate(plan):
+        for index, (lane, peak, edge) in enumerate(plan):
             shot = shots[index]
             where = f"seq {shot.seq}"
             surface = shot.lanes[lane]
             require(reported(shot) is surface, f"{where}: reported lane is not {lane}")
             require(bool(shot.flags & FLAG["SURF_NIR"]) == (lane == "nir"), f"{where}: SURF_NIR")
             require(surface.start > 0, f"{where}: crossing at bin 0")
-            require(low <= surface.peak <= high, f"{where}: m {surface.peak} outside {low}..{high}")
-            require(surface_at_edge(surface, gate, lane) == edge, f"{where}: rule at m {surface.peak}")
+            require(surface.peak == peak, f"{where}: m {surface.peak}, placed at {peak}")
+            require(surface_at_edge(surface, gate, lane) == edge, f"{where}: rule at m {peak}")
             require(bool(shot.flags & FLAG["SURF_EDGE"]) == edge,
-                    f"{where}: SURF_EDGE {bool(shot.flags & FLAG['SURF_EDGE'])} at m {surface.peak}")
+                    f"{where}: SURF_EDGE {bool(shot.flags & FLAG['SURF_EDGE'])} at m {peak}")
+        mixed = shots[len(plan) - 1].lanes["green"]
+        require(mixed.found and surface_at_edge(mixed, gate, "green"), "green lane at the edge")
         require_one_record_per_trigger(result)
     return complete(scn, checks)
 
