@@ -452,13 +452,20 @@ After the gate, the bottom is the kept candidate with the largest *m* whose
 width lies from ``BOT_WIDTH`` minimum to maximum and whose confidence is at
 least ``BOT_CONF_MIN``. Without one the record is flagged NO_BOTTOM. The
 bottom's fraction follows section 5.4 with *a* = *r*\ (*m* − 1), *p* =
-*r*\ (*m*) and *q* = *r*\ (*m* + 1), and is 0 when *m* = S − 1 (flagged
-BOT_EDGE) or den ≤ 0. Its position is pos\ :sub:`bot` = clamp(256 *m* + frac
+*r*\ (*m*) and *q* = *r*\ (*m* + 1), and is 0 when *m* = 0, *m* = S − 1 or
+den ≤ 0. Its position is pos\ :sub:`bot` = clamp(256 *m* + frac
 + LANE_OFFSET\ :sub:`green`, 0, 2^20 − 1), and the water path (Q10.8) is
 
     water_path = clamp(pos\ :sub:`bot` − pos\ :sub:`start`, 0, 2^18 − 1)
 
 where pos\ :sub:`start` is the corrected surface position of the start lane.
+
+The fit reads *y* in bins *m* − 1 to *m* + 1, and each of them is filtered
+from input bins 11 before to 12 after it (section 5.3). Near the gate's ends
+part of that support is the zero outside the gate, so a return straddling the
+edge is filtered against zeros and its fitted position is pulled inward. The
+bottom is therefore flagged BOT_EDGE when *m* ≤ 11 or *m* ≥ S − 13. It is
+still reported, with the position fitted as above.
 
 5.6 Range and depth
 -------------------
@@ -551,7 +558,7 @@ Bit  Name              Set when
 2    SURF_CLIPPED      The reported surface is clipped
 3    SURF_EDGE         The reported surface is at the gate's edge
 4    NO_BOTTOM         No bottom was selected
-5    BOT_EDGE          The bottom is at the gate's last bin
+5    BOT_EDGE          The filter support of the bottom's fit leaves the gate
 6    SHALLOW           The bottom is merged into the surface return
 7    T0_MISSING        The shot's T0 is missing
 8    DEFERRED          The shot's gate was deferred
