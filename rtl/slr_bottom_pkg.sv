@@ -108,6 +108,23 @@ package slr_bottom_pkg;
   // verilog_format: on
 
   // --------------------------------------------------------------------------
+  // Gate edge
+  // --------------------------------------------------------------------------
+
+  // A filtered bin reads the input from 11 bins before to 12 after it, and
+  // the fit reads one bin either side of the peak. A peak outside
+  // EDGE_LOW_BIN to EDGE_HIGH_BIN has a fit whose filter support leaves the
+  // gate.
+
+  // verilog_format: off
+  localparam int unsigned FILT_LEAD_BINS  = TAPS / 2 - 1;
+  localparam int unsigned FILT_TRAIL_BINS = TAPS / 2;
+  localparam int unsigned FIT_REACH_BINS  = 1;
+  localparam int unsigned EDGE_LOW_BIN    = FILT_LEAD_BINS + FIT_REACH_BINS;
+  localparam int unsigned EDGE_HIGH_BIN   = GATE_SAMPLES - 1 - FILT_TRAIL_BINS - FIT_REACH_BINS;
+  // verilog_format: on
+
+  // --------------------------------------------------------------------------
   // Beats and candidates
   // --------------------------------------------------------------------------
 

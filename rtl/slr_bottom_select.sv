@@ -25,7 +25,8 @@ module slr_bottom_select
   localparam int unsigned FRAC_SUM_W = FRAC_W + 1;
   localparam int unsigned WATER_SUM_W = POS_W + 1;
   localparam int unsigned FIT_TAG_W = 2;
-  localparam logic [GATE_BIN_W-1:0] LAST_BIN = GATE_BIN_W'(GATE_SAMPLES - 1);
+  localparam logic [GATE_BIN_W-1:0] EDGE_LOW = GATE_BIN_W'(EDGE_LOW_BIN);
+  localparam logic [GATE_BIN_W-1:0] EDGE_HIGH = GATE_BIN_W'(EDGE_HIGH_BIN);
   localparam logic signed [POS_SUM_W-1:0] POS_MAX = POS_SUM_W'((1 << POS_W) - 1);
   localparam logic signed [WATER_SUM_W-1:0] WATER_MAX = WATER_SUM_W'((1 << WATER_PATH_W) - 1);
 
@@ -48,7 +49,7 @@ module slr_bottom_select
   logic                                 valid_s2;
   logic                                 found_s2;
   logic           [         FILT_W-1:0] amp_s2;
-  logic           [     GATE_BIN_W-1:0] bin_s2;
+  logic                                 edge_s2;
   logic           [        WIDTH_W-1:0] width_s2;
   logic signed    [      POS_SUM_W-1:0] base_s2;
   logic           [CONF_DIVIDEND_W-1:0] conf_dividend_s2;
@@ -149,7 +150,7 @@ module slr_bottom_select
     if (valid_s1) begin
       found_s2 <= found_s1;
       amp_s2 <= entry.amp;
-      bin_s2 <= entry.bin;
+      edge_s2 <= entry.bin < EDGE_LOW || entry.bin > EDGE_HIGH;
       width_s2 <= entry.width;
       base_s2             <= signed'(POS_SUM_W'({entry.bin, FRAC_W'(0)}))
                              + POS_SUM_W'(signed'(regs_select_offset));
@@ -262,7 +263,7 @@ module slr_bottom_select
     result.shallow = cand_select_merged > MERGED_W'(regs_select_shallow_limit);
     if (found_s2) begin
       result.found      = 1'b1;
-      result.edge_hit   = bin_s2 == LAST_BIN;
+      result.edge_hit   = edge_s2;
       result.pos        = pos_s3;
       result.amp        = amp_s2;
       result.width      = width_s2;
