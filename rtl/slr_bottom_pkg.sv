@@ -86,7 +86,7 @@ package slr_bottom_pkg;
   localparam int unsigned LANE_IDX_W      = $clog2(NUM_LANES);
   localparam int unsigned AMP_W           = FILT_W - 1;
   localparam int unsigned DECAY_SHIFT     = 16;
-  localparam int unsigned PROD_SLICE_W    = 8;
+  localparam int unsigned PROD_SLICE_W    = 4;
   localparam int unsigned RESID_W         = FILT_W + 1;
   localparam int unsigned REGION_W        = $clog2(GATE_SAMPLES + 2 ** BLANK_W);
   localparam int unsigned SHIFT_BINS_W    = $clog2(START_SHIFT_MAX) + 2;

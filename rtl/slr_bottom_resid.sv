@@ -23,8 +23,8 @@ module slr_bottom_resid
     output resid_beat_t                                     resid_cand_beat_s4
 );
 
-  // The amplitude is cut into slices of 8 bits, so no product is wider than
-  // 8 x 16. The lowest slice product adds only its bits above the slice
+  // The amplitude is cut into slices of 4 bits, so no product is wider than
+  // 4 x 16. The lowest slice product adds only its bits above the slice
   // width, because no other product reaches below that bit, and the rest of
   // the 16-bit fraction is dropped after the sum.
   localparam int unsigned AMP_SLICES = (AMP_W + PROD_SLICE_W - 1) / PROD_SLICE_W;

@@ -16,10 +16,12 @@ module slr_bottom_thr
     output logic [BEAT_SAMPLES-1:0][THRESHOLD_W-1:0] thr_resid_threshold_s4
 );
 
-  // The noise and the scaled noise are cut into slices of 8 bits, so no
-  // product is wider than 8 x 16. The lowest slice product adds only its
-  // bits above the slice width, because no other product reaches below that
-  // bit, and the rest of the 12-bit fraction is dropped after the sum.
+  // The noise and the scaled noise are cut into slices of 4 bits, so no
+  // product is wider than 4 x 16. Slices of 6 and 8 bits left these products
+  // with less than a tenth of the period to spare after synthesis. The lowest
+  // slice product adds only its bits above the slice width, because no other
+  // product reaches below that bit, and the rest of the 12-bit fraction is
+  // dropped after the sum.
   localparam int unsigned NOISE_SLICES = (LANE_NOISE_W + PROD_SLICE_W - 1) / PROD_SLICE_W;
   localparam int unsigned SCALED_SLICES = (NOISE_GAIN_W + PROD_SLICE_W - 1) / PROD_SLICE_W;
   localparam int unsigned NOISE_PROD_W = PROD_SLICE_W + GAIN_W;
