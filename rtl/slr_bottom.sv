@@ -91,6 +91,8 @@ module slr_bottom
   logic                                            resid_cand_valid;
   resid_beat_t                                     resid_cand_beat;
   logic        [    MERGED_W-1:0]                  cand_select_merged;
+  logic                                            cand_list_valid_next;
+  logic        [      FILT_W-1:0]                  cand_list_amp_next;
   logic                                            cand_list_valid;
   entry_t                                          cand_list_entry;
   logic                                            cand_list_done;
@@ -266,21 +268,25 @@ module slr_bottom
       .resid_cand_valid   (resid_cand_valid),
       .resid_cand_beat    (resid_cand_beat),
       .cand_select_merged (cand_select_merged),
+      .cand_list_valid_s3 (cand_list_valid_next),
+      .cand_list_amp_s3   (cand_list_amp_next),
       .cand_list_valid_s4 (cand_list_valid),
       .cand_list_entry_s4 (cand_list_entry),
       .cand_list_done_s4  (cand_list_done)
   );
 
   slr_bottom_list u_list (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .line_list_clear  (gate_start),
-      .cand_list_valid  (cand_list_valid),
-      .cand_list_entry  (cand_list_entry),
-      .cand_list_done   (cand_list_done),
-      .list_select_valid(list_select_valid),
-      .list_select_entry(list_select_entry),
-      .list_select_done (list_select_done)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .line_list_clear   (gate_start),
+      .cand_list_valid_s3(cand_list_valid_next),
+      .cand_list_amp_s3  (cand_list_amp_next),
+      .cand_list_valid   (cand_list_valid),
+      .cand_list_entry   (cand_list_entry),
+      .cand_list_done    (cand_list_done),
+      .list_select_valid (list_select_valid),
+      .list_select_entry (list_select_entry),
+      .list_select_done  (list_select_done)
   );
 
   always_comb begin

@@ -14,6 +14,8 @@ module slr_bottom_cand
     input  logic                       resid_cand_valid,
     input  resid_beat_t                resid_cand_beat,
     output logic        [MERGED_W-1:0] cand_select_merged,
+    output logic                       cand_list_valid_s3,
+    output logic        [  FILT_W-1:0] cand_list_amp_s3,
     output logic                       cand_list_valid_s4,
     output entry_t                     cand_list_entry_s4,
     output logic                       cand_list_done_s4
@@ -290,6 +292,10 @@ module slr_bottom_cand
   // --------------------------------------------------------------------------
 
   assign den_half = twice_peak_left_s3 - DEN_HALF_W'(right_s3);
+
+  // The list ranks the amplitude a cycle ahead of the entry
+  assign cand_list_valid_s3 = terms_valid_s3;
+  assign cand_list_amp_s3 = amp_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -9,6 +9,8 @@ module slr_bottom_list
     input  logic                      clk,
     input  logic                      rst_n,
     input  logic                      line_list_clear,
+    input  logic                      cand_list_valid_s3,
+    input  logic   [      FILT_W-1:0] cand_list_amp_s3,
     input  logic                      cand_list_valid,
     input  entry_t                    cand_list_entry,
     input  logic                      cand_list_done,
@@ -19,28 +21,64 @@ module slr_bottom_list
 
   logic   [LIST_ENTRIES-1:0] valid_q;
   entry_t [LIST_ENTRIES-1:0] entry_q;
-  logic   [LIST_ENTRIES-1:0] keep;
+  logic   [LIST_ENTRIES-1:0] keep_q;
   logic   [LIST_ENTRIES-1:0] keep_above;
+  logic   [LIST_ENTRIES-1:0] rank_old;
+  logic                      rank_new;
+  logic   [LIST_ENTRIES-1:0] keep_next;
   logic   [LIST_ENTRIES-1:0] valid_next;
   entry_t [LIST_ENTRIES-1:0] entry_next;
   logic                      done_q;
 
   // --------------------------------------------------------------------------
+  // Rank
+  // --------------------------------------------------------------------------
+
+  // The amplitude compare is made one cycle ahead, against the list as it
+  // stands after the insertion of this cycle, so that the insertion selects
+  // come from a register. Entries at or above the new amplitude keep their
+  // place, so of two equal amplitudes the earlier candidate ranks higher.
+  always_comb begin
+    for (int index = 0; index < LIST_ENTRIES; index++) begin
+      rank_old[index] = valid_q[index] && entry_q[index].amp >= cand_list_amp_s3;
+    end
+    rank_new  = cand_list_entry.amp >= cand_list_amp_s3;
+    keep_next = rank_old;
+    if (cand_list_valid) begin
+      for (int index = 0; index < LIST_ENTRIES; index++) begin
+        if (keep_q[index]) begin
+          keep_next[index] = rank_old[index];
+        end else if (keep_above[index]) begin
+          keep_next[index] = rank_new;
+        end else if (index > 0) begin
+          keep_next[index] = rank_old[index-1];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      keep_q <= '0;
+    end else if (line_list_clear) begin
+      keep_q <= '0;
+    end else if (cand_list_valid_s3) begin
+      keep_q <= keep_next;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Insertion
   // --------------------------------------------------------------------------
 
-  // Entries at or above the new amplitude keep their place, so of two equal
-  // amplitudes the earlier candidate ranks higher. The valid entries form a
-  // prefix, so keep does too, and the entry past the last is dropped.
+  // The valid entries form a prefix, so keep does too, and the entry past the
+  // last is dropped.
   always_comb begin
-    for (int index = 0; index < LIST_ENTRIES; index++) begin
-      keep[index] = valid_q[index] && entry_q[index].amp >= cand_list_entry.amp;
-    end
-    keep_above = {keep[LIST_ENTRIES-2:0], 1'b1};
+    keep_above = {keep_q[LIST_ENTRIES-2:0], 1'b1};
     valid_next = '0;
     entry_next = entry_q;
     for (int index = 0; index < LIST_ENTRIES; index++) begin
-      if (keep[index]) begin
+      if (keep_q[index]) begin
         valid_next[index] = valid_q[index];
         entry_next[index] = entry_q[index];
       end else if (keep_above[index]) begin
