@@ -65,7 +65,6 @@ module slr_bottom
   logic                                            line_start_event_valid;
   logic        [ GATE_BEAT_W-1:0]                  line_start_event_beat;
   logic                                            line_table_start;
-  logic        [ GATE_BEAT_W-1:0]                  line_table_first_beat;
   logic                                            line_table_stop;
   logic                                            line_thr_valid;
   logic        [BEAT_SAMPLES-1:0][     GAIN_W-1:0] line_thr_gain;
@@ -80,6 +79,7 @@ module slr_bottom
   logic        [  LANE_IDX_W-1:0]                  start_lane;
   logic        [  GATE_BIN_W-1:0]                  start_bin;
   logic        [    REGION_W-1:0]                  start_region;
+  logic        [  GATE_BIN_W-1:0]                  table_origin;
 
   // The stream is aligned by the line, so its valid is not read
   /* verilator lint_off UNUSEDSIGNAL */
@@ -170,7 +170,6 @@ module slr_bottom
       .line_start_event_valid(line_start_event_valid),
       .line_start_event_beat (line_start_event_beat),
       .line_table_start      (line_table_start),
-      .line_table_first_beat (line_table_first_beat),
       .line_table_stop       (line_table_stop),
       .line_thr_valid        (line_thr_valid),
       .line_thr_gain         (line_thr_gain),
@@ -201,6 +200,11 @@ module slr_bottom
   // Decay table
   // --------------------------------------------------------------------------
 
+  // The stream counts beats from the start beat, so the reader subtracts
+  // only the start slot from a bin. A full start bin as the origin gave the
+  // reader's address path a wide subtractor.
+  assign table_origin = GATE_BIN_W'(start_bin[SLOT_W-1:0]);
+
   slr_table_rd #(
       .BIN_W(GATE_BIN_W)
   ) u_table (
@@ -208,9 +212,9 @@ module slr_bottom
       .rst_n            (rst_n),
       .bank_active      (regs_bottom_table_bank),
       .stream_start     (line_table_start),
-      .stream_origin    (start_bin),
+      .stream_origin    (table_origin),
       .stream_step_log2 (settings_q.decay_step),
-      .stream_first_beat(line_table_first_beat),
+      .stream_first_beat('0),
       .stream_stop      (line_table_stop),
       .stream_valid     (table_resid_valid),
       .stream_value     (table_resid_decay),

@@ -18,7 +18,6 @@ module slr_bottom_line
     output logic                                line_start_event_valid,
     output logic [ GATE_BEAT_W-1:0]             line_start_event_beat,
     output logic                                line_table_start,
-    output logic [ GATE_BEAT_W-1:0]             line_table_first_beat,
     output logic                                line_table_stop,
     output logic                                line_thr_valid,
     output logic [BEAT_SAMPLES-1:0][GAIN_W-1:0] line_thr_gain,
@@ -115,7 +114,6 @@ module slr_bottom_line
 
   assign line_table_start = valid_q[STREAM_AGE-1] && start_line_found
                             && stream_beat == start_line_bin[GATE_BIN_W-1:SLOT_W];
-  assign line_table_first_beat = start_line_bin[GATE_BIN_W-1:SLOT_W];
   assign line_table_stop = line_resid_valid && line_resid_last;
 
   always_ff @(posedge clk) begin
