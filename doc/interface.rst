@@ -460,12 +460,12 @@ den ≤ 0. Its position is pos\ :sub:`bot` = clamp(256 *m* + frac
 
 where pos\ :sub:`start` is the corrected surface position of the start lane.
 
-The fit reads *y* in bins *m* − 1 to *m* + 1, and each of them is filtered
-from input bins 11 before to 12 after it (section 5.3). Near the gate's ends
-part of that support is the zero outside the gate, so a return straddling the
-edge is filtered against zeros and its fitted position is pulled inward. The
-bottom is therefore flagged BOT_EDGE when *m* ≤ 11 or *m* ≥ S − 13. It is
-still reported, with the position fitted as above.
+The fit reads the residual in bins *m* − 1 to *m* + 1, and *y*\ (*b*) is
+filtered from input bins *b* − 11 to *b* + 12 (section 5.3). Near the gate's
+ends part of that support is the zero outside the gate, so a return
+straddling the edge is filtered against zeros and its fitted position is
+pulled inward. The bottom is therefore flagged BOT_EDGE when *m* ≤ 11 or
+*m* ≥ S − 13. It is still reported, with the position fitted as above.
 
 5.6 Range and depth
 -------------------
