@@ -369,21 +369,41 @@ first bin holding the largest *y* in *b*\ :sub:`0` to min(*b*\ :sub:`0` + *w*
 32). A lane with no such bin has no surface.
 
 The fraction comes from a parabola through *a* = *y*\ (*m* − 1), *p* =
-*y*\ (*m*) and *q* = *y*\ (*m* + 1). With num = *q* − *a* and den = 2(2\ *p* −
-*a* − *q*), the fraction is 0 when *m* = 0, *m* = S − 1 or den ≤ 0, and
-otherwise sign(num) × min(128, floor(256 \|num\| / den)). The corrected
-position (Q12.8, unsigned) is
+*y*\ (*m*) and *q* = *y*\ (*m* + 1). With num = *q* − *a* − *c* and den =
+2(2\ *p* − *a* − *q*), the fraction is 0 when *m* = 0, *m* = S − 1 or den ≤ 0,
+and otherwise sign(num) × min(*k*, floor(256 \|num\| / den)). The NIR lane
+has *c* = 0 and *k* = 128, as has every other use of this fraction in this
+specification. The green lane has *k* = 255 and the tail correction
+
+    c = floor(5 t / 16)
+
+where *t* = *y*\ (*m* + 8) when *m* + 8 ≤ S − 1, and *t* = 0 otherwise. The
+volume backscatter under a green surface return adds a step that rises with
+the surface and pulls the maximum late. The level *t*, eight bins after the
+maximum, measures that step, and *c* removes its slope from *q* − *a*. The
+weight 5/16 suits a template matched to the pulse. The corrected position
+(Q12.8, unsigned) is
 
     pos = clamp(256 m + frac + LANE_OFFSET, 0, 2^20 − 1)
 
 with ``LANE_OFFSET`` the lane's signed Q8.8 offset. A symmetric template of
-24 taps needs an offset of +128 (half a bin), and a lane's own delay is
-corrected the same way.
+24 taps needs an offset of +128 (half a bin) in the NIR lane, and a lane's
+own delay is corrected the same way. The green lane's offset also absorbs
+the correction that the tail of a lone pulse gives at *m* + 8. Both are found
+by passing a noise-free pulse through this arithmetic.
 
 The width is the number of consecutive bins from *b*\ :sub:`0` with *y* >
 thr, capped at 63. The surface is clipped when a clip mark lies in
-*b*\ :sub:`0` to min(*b*\ :sub:`0` + *w* − 1, S − 1). It is at the edge when
-*b*\ :sub:`0` = 0 or *m* = S − 1. Its amplitude is *y*\ (*m*).
+*b*\ :sub:`0` to min(*b*\ :sub:`0` + *w* − 1, S − 1). Its amplitude is
+*y*\ (*m*).
+
+The surface is at the edge when *b*\ :sub:`0` = 0, or when its position
+reads a bin *b* whose filter input (*b* − 11 to *b* + 12, section 5.3) reaches
+outside the gate, that is a bin below 11 or above S − 13. The NIR lane's
+position reads bins *m* − 1 to *m* + 1 and the green lane's reads bins
+*m* − 1 to *m* + 1 and *m* + 8. A surface is therefore at the edge when
+*b*\ :sub:`0` = 0 or *m* < 12, and also when *m* > S − 14 in the NIR lane or
+*m* > S − 21 in the green lane.
 
 The reported surface is the NIR lane's when it has one, otherwise the green
 lane's. The surface range of the record, in samples from the outgoing pulse
@@ -549,7 +569,7 @@ Bit  Name              Set when
 0    NO_SURFACE        Neither lane has a surface
 1    SURF_NIR          The reported surface is the NIR lane's
 2    SURF_CLIPPED      The reported surface is clipped
-3    SURF_EDGE         The reported surface is at the gate's edge
+3    SURF_EDGE         The reported surface is at the gate's edge (section 5.4)
 4    NO_BOTTOM         No bottom was selected
 5    BOT_EDGE          The bottom is at the gate's last bin
 6    SHALLOW           The bottom is merged into the surface return
