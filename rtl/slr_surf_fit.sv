@@ -15,7 +15,7 @@ module slr_surf_fit
     output surf_result_t                               fit_surf_result
 );
 
-  localparam int unsigned NUM_W = FILT_W + 1;
+  localparam int unsigned NUM_W = FILT_W + 2;
   localparam int unsigned DEN_HALF_W = FILT_W + 2;
   localparam int unsigned POS_SUM_W = POS_W + 2;
   localparam int unsigned FRAC_SUM_W = FRAC_W + 1;
@@ -42,6 +42,10 @@ module slr_surf_fit
     logic [DIV_DIVISOR_W-1:0]  divisor;
   } fit_operands_t;
 
+  if (GREEN_FRAC_LIMIT != (1 << DIV_QUOTIENT_W) - 1) begin : g_bad_green_limit
+    $error("slr_surf_fit: the green fraction limit is the divider's saturation");
+  end
+
   // fit_valid_q[0] is stage 9, each lane issues one cycle after the one before
   logic          [       NUM_LANES:0]            fit_valid_q;
   fit_terms_t    [     NUM_LANES-1:0]            terms_next;
@@ -57,7 +61,7 @@ module slr_surf_fit
   logic          [DIV_QUOTIENT_W-1:0]            div_out_quotient;
   logic          [    LANE_IDX_W-1:0]            div_out_tag;
 
-  logic          [DIV_QUOTIENT_W-1:0]            frac_magnitude;
+  logic          [DIV_QUOTIENT_W-1:0]            frac_magnitude   [NUM_LANES];
   logic signed   [    FRAC_SUM_W-1:0]            frac             [NUM_LANES];
   logic signed   [     POS_SUM_W-1:0]            pos_sum          [NUM_LANES];
   logic          [     NUM_LANES-1:0][POS_W-1:0] pos;
@@ -78,14 +82,31 @@ module slr_surf_fit
   end
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_terms
+    localparam int unsigned EDGE_HIGH_GAP = (lane == LANE_GREEN) ? GREEN_EDGE_HIGH_GAP
+                                                                 : NIR_EDGE_HIGH_GAP;
+    localparam logic [GATE_BIN_W-1:0] EDGE_LOW = GATE_BIN_W'(EDGE_LOW_BIN);
+    localparam logic [GATE_BIN_W-1:0] EDGE_HIGH = GATE_BIN_W'(GATE_SAMPLES - EDGE_HIGH_GAP);
+
     surf_peak_t peak;
+    logic signed [NUM_W-1:0] tail_term;
 
     assign peak = lane_fit_peak_s8[lane];
+
+    // Green tail correction
+    if (lane == LANE_GREEN) begin : g_tail
+      assign tail_term = NUM_W'(signed'(peak.tail_scaled) >>> TAIL_SHIFT);
+    end else begin : g_no_tail
+      logic unused_tail;
+      assign unused_tail = ^peak.tail_scaled;
+      assign tail_term   = '0;
+    end
+
     assign terms_next[lane].found = peak.found;
     assign terms_next[lane].bin = peak.bin;
     assign terms_next[lane].inner = peak.bin != '0 && peak.bin != LAST_BIN;
-    assign terms_next[lane].edge_hit = peak.start == '0 || peak.bin == LAST_BIN;
-    assign terms_next[lane].num = NUM_W'(peak.right) - NUM_W'(peak.left);
+    assign terms_next[lane].edge_hit = peak.start == '0 || peak.bin < EDGE_LOW
+                                       || peak.bin > EDGE_HIGH;
+    assign terms_next[lane].num = NUM_W'(peak.right) - NUM_W'(peak.left) - tail_term;
     assign terms_next[lane].den_half = (DEN_HALF_W'(peak.peak) <<< 1) - DEN_HALF_W'(peak.left)
                                        - DEN_HALF_W'(peak.right);
     assign terms_next[lane].base     = signed'(POS_SUM_W'({peak.bin, FRAC_W'(0)}))
@@ -116,7 +137,7 @@ module slr_surf_fit
       operands_next[lane].divisor = '0;
       if (operands_next[lane].use_fit) begin
         operands_next[lane].dividend = {
-          FILT_W'(operands_next[lane].negative ? -terms_s9[lane].num : terms_s9[lane].num),
+          (FILT_W + 1)'(operands_next[lane].negative ? -terms_s9[lane].num : terms_s9[lane].num),
           FRAC_W'(0)
         };
         operands_next[lane].divisor = {terms_s9[lane].den_half[DEN_HALF_W-2:0], 1'b0};
@@ -168,15 +189,17 @@ module slr_surf_fit
   // Fraction, position and lane result
   // --------------------------------------------------------------------------
 
-  assign frac_magnitude = (div_out_quotient > DIV_QUOTIENT_W'(FRAC_LIMIT))
-                          ? DIV_QUOTIENT_W'(FRAC_LIMIT) : div_out_quotient;
-
+  // The green lane takes the quotient up to the divider's saturation
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
+      frac_magnitude[lane] = div_out_quotient;
+      if (lane != LANE_GREEN && div_out_quotient > DIV_QUOTIENT_W'(FRAC_LIMIT)) begin
+        frac_magnitude[lane] = DIV_QUOTIENT_W'(FRAC_LIMIT);
+      end
       frac[lane] = '0;
       if (operands_q[lane].use_fit) begin
-        frac[lane] = operands_q[lane].negative ? -signed'(FRAC_SUM_W'(frac_magnitude))
-                                               : signed'(FRAC_SUM_W'(frac_magnitude));
+        frac[lane] = operands_q[lane].negative ? -signed'(FRAC_SUM_W'(frac_magnitude[lane]))
+                                               : signed'(FRAC_SUM_W'(frac_magnitude[lane]));
       end
       pos_sum[lane] = terms_s9[lane].base + POS_SUM_W'(frac[lane]);
       if (pos_sum[lane] < 0) begin

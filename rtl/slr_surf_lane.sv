@@ -26,6 +26,13 @@ module slr_surf_lane
   localparam int unsigned WIDTH_SUM_W = WIDTH_W + 1;
   localparam logic [WIDTH_W-1:0] WIDTH_MAX = '1;
   localparam logic [SPAN_W-1:0] BEAT_SPAN = SPAN_W'(BEAT_SAMPLES);
+  localparam int unsigned TAIL_WAIT_W = $clog2(TAIL_BEATS + 1);
+  localparam logic [TAIL_WAIT_W-1:0] TAIL_WAIT = TAIL_WAIT_W'(TAIL_BEATS);
+  localparam logic signed [TAIL_W-1:0] TAIL_FACTOR = TAIL_W'(TAIL_WEIGHT);
+
+  if (TAIL_BINS != TAIL_BEATS * BEAT_SAMPLES || TAIL_BEATS == 0) begin : g_bad_tail
+    $error("slr_surf_lane: the tail bin must lie whole beats after the peak");
+  end
 
   // Stage 6
   logic                                             valid_s6;
@@ -64,6 +71,11 @@ module slr_surf_lane
   logic                                             right_pending_q;
   logic signed [      FILT_W-1:0]                   last_sample_q;
 
+  // Tail bin state
+  logic        [ TAIL_WAIT_W-1:0]                   tail_wait_q;
+  logic        [      SLOT_W-1:0]                   tail_slot_q;
+  logic signed [      TAIL_W-1:0]                   tail_scaled_q;
+
   // Stage 6 to 7 logic
   logic                                             searching;
   logic                                             start;
@@ -85,6 +97,8 @@ module slr_surf_lane
   logic                                             take;
   logic                                             max_valid;
   logic                                             right_pending;
+  logic        [ TAIL_WAIT_W-1:0]                   tail_wait;
+  logic signed [      FILT_W-1:0]                   tail_sample;
 
   // Bottom start
   logic                                             decide;
@@ -280,6 +294,40 @@ module slr_surf_lane
   end
 
   // --------------------------------------------------------------------------
+  // Stage 8: tail bin m + 8
+  // --------------------------------------------------------------------------
+
+  // Each new maximum restarts the wait and clears the tail, so a tail bin
+  // past the gate's end leaves 0
+  always_comb begin
+    tail_wait   = first_s7 ? '0 : tail_wait_q;
+    tail_sample = signed'(sample_s7[tail_slot_q]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_wait_q <= '0;
+    end else if (valid_s7) begin
+      if (take) begin
+        tail_wait_q <= TAIL_WAIT;
+      end else if (tail_wait != '0) begin
+        tail_wait_q <= tail_wait - 1'b1;
+      end else begin
+        tail_wait_q <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      tail_slot_q   <= winner_slot_s7;
+      tail_scaled_q <= '0;
+    end else if (valid_s7 && tail_wait == TAIL_WAIT_W'(1)) begin
+      tail_scaled_q <= TAIL_W'(tail_sample) * TAIL_FACTOR;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Bottom start, at the surface decision
   // --------------------------------------------------------------------------
 
@@ -336,6 +384,7 @@ module slr_surf_lane
     lane_fit_peak_s8.left    = left_q;
     lane_fit_peak_s8.peak    = max_sample_q;
     lane_fit_peak_s8.right   = right_q;
+    lane_fit_peak_s8.tail_scaled = tail_scaled_q;
     lane_fit_peak_s8.width   = width_q;
     lane_fit_peak_s8.clipped = clipped_q;
   end

@@ -12,6 +12,8 @@ package slr_surf_pkg;
 
   // Both threshold products drop 12 fraction bits
   localparam int unsigned THR_SHIFT = 12;
+  localparam int unsigned NOISE_SLICE_W = 4;
+  localparam int unsigned FACTOR_SLICE_W = 8;
   localparam int unsigned NOISE_GAIN_W = LANE_NOISE_W + GAIN_W - THR_SHIFT;
   localparam int unsigned THR_W = NOISE_GAIN_W + FACTOR_W - THR_SHIFT;
   localparam int unsigned THR_STAGES = 5;
@@ -23,9 +25,25 @@ package slr_surf_pkg;
   localparam int unsigned SLOT_W = $clog2(BEAT_SAMPLES);
   localparam int unsigned LANE_IDX_W = $clog2(NUM_LANES);
   localparam int unsigned FRAC_LIMIT = 128;
-  localparam int unsigned DIV_DIVIDEND_W = FILT_W + FRAC_W;
+  localparam int unsigned GREEN_FRAC_LIMIT = 255;
+  localparam int unsigned DIV_DIVIDEND_W = FILT_W + 1 + FRAC_W;
   localparam int unsigned DIV_DIVISOR_W = FILT_W + 2;
   localparam int unsigned DIV_QUOTIENT_W = FRAC_W;
+
+  // Green tail correction floor(5 y(m + 8) / 16). The tail bin lies two
+  // beats after the peak, in the peak's own slot, and the lane keeps
+  // 5 y(m + 8) as tail_scaled.
+  localparam int unsigned TAIL_BINS = 8;
+  localparam int unsigned TAIL_BEATS = TAIL_BINS / BEAT_SAMPLES;
+  localparam int unsigned TAIL_WEIGHT = 5;
+  localparam int unsigned TAIL_SHIFT = 4;
+  localparam int unsigned TAIL_W = FILT_W + 3;
+
+  // A peak below EDGE_LOW_BIN, or above S less the lane's gap, has a fit
+  // that reads a bin whose filter input leaves the gate
+  localparam int unsigned EDGE_LOW_BIN = 12;
+  localparam int unsigned NIR_EDGE_HIGH_GAP = 14;
+  localparam int unsigned GREEN_EDGE_HIGH_GAP = 21;
 
   // Lane search result, held from the end of the gate to the next gate
   typedef struct packed {
@@ -35,6 +53,7 @@ package slr_surf_pkg;
     logic signed [FILT_W-1:0] left;
     logic signed [FILT_W-1:0] peak;
     logic signed [FILT_W-1:0] right;
+    logic signed [TAIL_W-1:0] tail_scaled;
     logic [WIDTH_W-1:0]       width;
     logic                     clipped;
   } surf_peak_t;

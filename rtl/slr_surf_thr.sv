@@ -17,18 +17,19 @@ module slr_surf_thr
     output logic [        BINS-1:0][ THR_W-1:0] thr_surf_threshold_s5
 );
 
-  // The noise and the scaled noise are cut into slices of 8 bits, so no
-  // product is wider than 8 x 16. The lowest slice product adds only its
-  // bits above the slice width, because no other product reaches below that
-  // bit, and the rest of the 12-bit fraction is dropped after the sum.
-  localparam int unsigned SLICE_W = 8;
-  localparam int unsigned NOISE_SLICES = (LANE_NOISE_W + SLICE_W - 1) / SLICE_W;
-  localparam int unsigned SCALED_SLICES = (NOISE_GAIN_W + SLICE_W - 1) / SLICE_W;
-  localparam int unsigned NOISE_PROD_W = SLICE_W + GAIN_W;
-  localparam int unsigned SCALED_PROD_W = SLICE_W + FACTOR_W;
-  localparam int unsigned NOISE_GAIN_SUM_W = LANE_NOISE_W + GAIN_W - SLICE_W;
-  localparam int unsigned THR_SUM_W = NOISE_GAIN_W + FACTOR_W - SLICE_W;
-  localparam int unsigned SUM_SHIFT = THR_SHIFT - SLICE_W;
+  // The noise is cut into slices of 4 bits and the scaled noise into slices
+  // of 8, so that each product settles in one cycle. The lowest slice
+  // product adds only its bits above the slice width, because no other
+  // product reaches below that bit, and the rest of the 12-bit fraction is
+  // dropped after the sum.
+  localparam int unsigned NOISE_SLICES = (LANE_NOISE_W + NOISE_SLICE_W - 1) / NOISE_SLICE_W;
+  localparam int unsigned SCALED_SLICES = (NOISE_GAIN_W + FACTOR_SLICE_W - 1) / FACTOR_SLICE_W;
+  localparam int unsigned NOISE_PROD_W = NOISE_SLICE_W + GAIN_W;
+  localparam int unsigned SCALED_PROD_W = FACTOR_SLICE_W + FACTOR_W;
+  localparam int unsigned NOISE_GAIN_SUM_W = LANE_NOISE_W + GAIN_W - NOISE_SLICE_W;
+  localparam int unsigned THR_SUM_W = NOISE_GAIN_W + FACTOR_W - FACTOR_SLICE_W;
+  localparam int unsigned NOISE_SUM_SHIFT = THR_SHIFT - NOISE_SLICE_W;
+  localparam int unsigned SCALED_SUM_SHIFT = THR_SHIFT - FACTOR_SLICE_W;
 
   if (THR_STAGES != 5) begin : g_bad_stages
     $error("slr_surf_thr: the threshold is built in 5 stages, not %0d", THR_STAGES);
@@ -37,10 +38,10 @@ module slr_surf_thr
   logic [THR_STAGES-2:0] valid_q;
 
   logic [BINS-1:0][GAIN_W-1:0] gain_s1;
-  logic [BINS-1:0][NOISE_SLICES-1:0][SLICE_W-1:0] noise_slice;
+  logic [BINS-1:0][NOISE_SLICES-1:0][NOISE_SLICE_W-1:0] noise_slice;
   logic [BINS-1:0][NOISE_SLICES-1:0][NOISE_PROD_W-1:0] noise_prod_s2;
   logic [BINS-1:0][NOISE_GAIN_W-1:0] scaled_s3;
-  logic [BINS-1:0][SCALED_SLICES-1:0][SLICE_W-1:0] scaled_slice;
+  logic [BINS-1:0][SCALED_SLICES-1:0][FACTOR_SLICE_W-1:0] scaled_slice;
   logic [BINS-1:0][SCALED_SLICES-1:0][SCALED_PROD_W-1:0] scaled_prod_s4;
   // The low bits of the sums lie below the 12-bit fraction
   /* verilator lint_off UNUSEDSIGNAL */
@@ -95,7 +96,7 @@ module slr_surf_thr
 
   always_comb begin
     for (int b = 0; b < BINS; b++) begin
-      noise_slice[b] = (NOISE_SLICES * SLICE_W)'(noise_s1[b]);
+      noise_slice[b] = (NOISE_SLICES * NOISE_SLICE_W)'(noise_s1[b]);
     end
   end
 
@@ -113,10 +114,10 @@ module slr_surf_thr
 
   always_comb begin
     for (int b = 0; b < BINS; b++) begin
-      noise_gain_sum[b] = NOISE_GAIN_SUM_W'(noise_prod_s2[b][0][NOISE_PROD_W-1:SLICE_W]);
+      noise_gain_sum[b] = NOISE_GAIN_SUM_W'(noise_prod_s2[b][0][NOISE_PROD_W-1:NOISE_SLICE_W]);
       for (int slice = 1; slice < NOISE_SLICES; slice++) begin
         noise_gain_sum[b] = noise_gain_sum[b] + (NOISE_GAIN_SUM_W'(noise_prod_s2[b][slice])
-                                                 << ((slice - 1) * SLICE_W));
+                                                 << ((slice - 1) * NOISE_SLICE_W));
       end
     end
   end
@@ -124,7 +125,7 @@ module slr_surf_thr
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
       for (int b = 0; b < BINS; b++) begin
-        scaled_s3[b] <= NOISE_GAIN_W'(noise_gain_sum[b] >> SUM_SHIFT);
+        scaled_s3[b] <= NOISE_GAIN_W'(noise_gain_sum[b] >> NOISE_SUM_SHIFT);
         for (int slice = 0; slice < SCALED_SLICES; slice++) begin
           factor_s3[b][slice] <= factor_s2[b];
         end
@@ -138,7 +139,7 @@ module slr_surf_thr
 
   always_comb begin
     for (int b = 0; b < BINS; b++) begin
-      scaled_slice[b] = (SCALED_SLICES * SLICE_W)'(scaled_s3[b]);
+      scaled_slice[b] = (SCALED_SLICES * FACTOR_SLICE_W)'(scaled_s3[b]);
     end
   end
 
@@ -155,9 +156,10 @@ module slr_surf_thr
 
   always_comb begin
     for (int b = 0; b < BINS; b++) begin
-      thr_sum[b] = THR_SUM_W'(scaled_prod_s4[b][0][SCALED_PROD_W-1:SLICE_W]);
+      thr_sum[b] = THR_SUM_W'(scaled_prod_s4[b][0][SCALED_PROD_W-1:FACTOR_SLICE_W]);
       for (int slice = 1; slice < SCALED_SLICES; slice++) begin
-        thr_sum[b] = thr_sum[b] + (THR_SUM_W'(scaled_prod_s4[b][slice]) << ((slice - 1) * SLICE_W));
+        thr_sum[b] = thr_sum[b] + (THR_SUM_W'(scaled_prod_s4[b][slice])
+                                   << ((slice - 1) * FACTOR_SLICE_W));
       end
     end
   end
@@ -165,7 +167,7 @@ module slr_surf_thr
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
       for (int b = 0; b < BINS; b++) begin
-        thr_surf_threshold_s5[b] <= THR_W'(thr_sum[b] >> SUM_SHIFT);
+        thr_surf_threshold_s5[b] <= THR_W'(thr_sum[b] >> SCALED_SUM_SHIFT);
       end
     end
   end

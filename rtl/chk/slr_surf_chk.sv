@@ -131,6 +131,8 @@ module slr_surf_chk
   // --------------------------------------------------------------------------
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+    localparam int unsigned FRAC_MAX = (lane == LANE_GREEN) ? GREEN_FRAC_LIMIT : FRAC_LIMIT;
+
     int unsigned window_end;
     surf_lane_t  result;
 
@@ -166,8 +168,8 @@ module slr_surf_chk
     a_frac_range :
     assert property (@(posedge clk) disable iff (!rst_n)
         surf_regs_valid && result.found |->
-        result.frac >= -signed'((FRAC_W + 1)'(FRAC_LIMIT))
-        && result.frac <= signed'((FRAC_W + 1)'(FRAC_LIMIT)))
+        result.frac >= -signed'((FRAC_W + 1)'(FRAC_MAX))
+        && result.frac <= signed'((FRAC_W + 1)'(FRAC_MAX)))
     else $error("slr_surf: lane %0d fraction %0d out of range", lane, result.frac);
 
     a_edge_no_fit :
