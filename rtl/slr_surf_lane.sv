@@ -378,15 +378,15 @@ module slr_surf_lane
   // --------------------------------------------------------------------------
 
   always_comb begin
-    lane_fit_peak_s8.found   = found_q;
-    lane_fit_peak_s8.start   = start_bin_q;
-    lane_fit_peak_s8.bin     = max_bin_q;
-    lane_fit_peak_s8.left    = left_q;
-    lane_fit_peak_s8.peak    = max_sample_q;
-    lane_fit_peak_s8.right   = right_q;
+    lane_fit_peak_s8.found       = found_q;
+    lane_fit_peak_s8.start       = start_bin_q;
+    lane_fit_peak_s8.bin         = max_bin_q;
+    lane_fit_peak_s8.left        = left_q;
+    lane_fit_peak_s8.peak        = max_sample_q;
+    lane_fit_peak_s8.right       = right_q;
     lane_fit_peak_s8.tail_scaled = tail_scaled_q;
-    lane_fit_peak_s8.width   = width_q;
-    lane_fit_peak_s8.clipped = clipped_q;
+    lane_fit_peak_s8.width       = width_q;
+    lane_fit_peak_s8.clipped     = clipped_q;
   end
 
 endmodule
