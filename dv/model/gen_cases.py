@@ -91,6 +91,11 @@ def profile(build, changes=None):
     })
     for channel, weight in enumerate(weights):
         values[regs.WEIGHT + 4 * channel] = weight
+    green = template(400, 2.5)
+    nir = template(600, 1.8, lobe=40)
+    # The green offset holds the tail correction of a lone pulse of the
+    # waves' width (section 5.4)
+    green_offset = calibration.green_offset(green, filt & 0x1F, Wave.sigma)
     values.update({
         regs.COMBINE_SHIFT: combine,
         regs.NIR_GAIN: nir_gain,
@@ -98,15 +103,13 @@ def profile(build, changes=None):
         regs.FILT_SHIFT: filt,
         regs.SURF_FACTOR: factor,
         regs.SURF_WINDOW: 16,
-        regs.LANE_OFFSET: 128 | ((128 - 40) & 0xFFFF) << 16,
+        regs.LANE_OFFSET: green_offset | ((128 - 40) & 0xFFFF) << 16,
         regs.BOT_BLANK: 24,
         regs.BOT_FACTOR: bottom_factor,
         regs.BOT_WIDTH: 3 | 63 << 8,
         regs.SHALLOW_LIMIT: 3,
         regs.DECAY_STEP: 3,
     })
-    green = template(400, 2.5)
-    nir = template(600, 1.8, lobe=40)
     for tap in range(regs.TAPS):
         values[regs.COEF_GREEN + 4 * tap] = green[tap]
         values[regs.COEF_NIR + 4 * tap] = nir[tap]
@@ -618,6 +621,51 @@ def case_edge_start(build, name, seed):
         require(shots[5].flags & FLAG["SURF_CLIPPED"], "clipped at the start")
         for index in (4, 6):
             require(not shots[index].flags & FLAG["SURF_EDGE"], f"seq {index}: no edge")
+        require_one_record_per_trigger(result)
+    return complete(scn, checks)
+
+
+# ------------------------------------------------------------------------------
+# surf_edge: surface fits that read filter support outside the gate
+# ------------------------------------------------------------------------------
+def surface_at_edge(surface, gate, lane):
+    """SURF_EDGE of section 5.4 from the lane's threshold crossing and peak."""
+    last_clear = gate - 21 if lane == "green" else gate - 14
+    return surface.start == 0 or surface.peak < 12 or surface.peak > last_clear
+
+
+def case_surf_edge(build, name, seed):
+    scn = Scenario(name, build, 60000, seed)
+    values = profile(build)
+    start = setup(scn, values, gain_table(seed))
+    gate = scn.figures.gate
+    # (wave, reported lane, SURF_EDGE, region the peak must lie in)
+    plan = [
+        (Wave(surface=10.0), "nir", True, (1, 11)),
+        (Wave(surface=9.5, nir=0.0), "green", True, (1, 11)),
+        (Wave(surface=14.0), "nir", False, (12, 20)),
+        (Wave(surface=14.0, nir=0.0), "green", False, (12, 20)),
+        (Wave(surface=gate - 9.0), "nir", True, (gate - 13, gate - 2)),
+        (Wave(surface=gate - 18.0), "nir", False, (gate - 24, gate - 14)),
+        (Wave(surface=gate - 16.0, nir=0.0), "green", True, (gate - 20, gate - 14)),
+        (Wave(surface=gate - 26.0, nir=0.0), "green", False, (gate - 32, gate - 21)),
+    ]
+    for index, (wave, _, _, _) in enumerate(plan):
+        scn.trigger(start + 1000 * index, wave)
+
+    def checks(result):
+        shots = result.shots
+        for index, (wave, lane, edge, (low, high)) in enumerate(plan):
+            shot = shots[index]
+            where = f"seq {shot.seq}"
+            surface = shot.lanes[lane]
+            require(reported(shot) is surface, f"{where}: reported lane is not {lane}")
+            require(bool(shot.flags & FLAG["SURF_NIR"]) == (lane == "nir"), f"{where}: SURF_NIR")
+            require(surface.start > 0, f"{where}: crossing at bin 0")
+            require(low <= surface.peak <= high, f"{where}: m {surface.peak} outside {low}..{high}")
+            require(surface_at_edge(surface, gate, lane) == edge, f"{where}: rule at m {surface.peak}")
+            require(bool(shot.flags & FLAG["SURF_EDGE"]) == edge,
+                    f"{where}: SURF_EDGE {bool(shot.flags & FLAG['SURF_EDGE'])} at m {surface.peak}")
         require_one_record_per_trigger(result)
     return complete(scn, checks)
 
@@ -1440,6 +1488,78 @@ def case_shallow(build, name, seed):
 
 
 # ------------------------------------------------------------------------------
+# bot_edge: bottoms whose fit reads filter support outside the gate
+# ------------------------------------------------------------------------------
+# The fit reads y(m - 1) to y(m + 1), filtered from input bins m - 12 to m + 13
+EDGE_FIRST_CLEAR = 12
+EDGE_LAST_CLEAR_FROM_END = 14
+
+
+def case_bot_edge(build, name, seed):
+    scn = Scenario(name, build, 60000, seed)
+    gate = scn.figures.gate
+    # A short blanking lets a bottom under a surface at the gate's start open
+    # a candidate before bin 11
+    values = bottom_profile(build, {regs.BOT_BLANK: 3})
+    table = smooth_gain(seed)
+    water = Wave(volume=30.0, decay=30.0, bottom_amp=300.0)
+    late_surface = gate - 150.0
+    positions = [0.3, 0.8, 60.0, 0.3 * gate, late_surface - 0.5]
+    decay = surface_decay(values, table, build, waves=[water], positions=positions)
+    start = setup(scn, values, table, decay=decay)
+
+    # (surface, bottom depth, end the bottom is at or None): an input peak at
+    # gate - 0.5 + u filters to a peak at bin gate - 1 + u
+    plan = [
+        (0.5, 7.0, "start"),
+        (0.8, 9.5, "start"),
+        (0.3, 8.5, "start"),
+        (0.5, 20.0, None),
+        (late_surface, gate - 0.5 - 4.0 - late_surface, "end"),
+        (late_surface, gate - 0.5 - 0.5 - late_surface, "end"),
+        (late_surface, gate - 0.5 + 1.5 - late_surface, "end"),
+        (late_surface, gate - 0.5 - 9.0 - late_surface, "end"),
+        (late_surface, gate - 0.5 - 30.0 - late_surface, None),
+        (0.3 * gate, 80.0, None),
+    ]
+    cycle = start
+    shots_at = []
+    for surface, depth, end in plan:
+        scn.trigger(cycle, dataclasses.replace(water, surface=surface, bottom=depth))
+        shots_at.append(cycle)
+        cycle += 1000
+
+    def checks(result):
+        require_one_record_per_trigger(result)
+        by_trigger = {shot.trigger: shot for shot in result.shots}
+        ends = {"start": 0, "end": 0}
+        for at, (surface, depth, end) in zip(shots_at, plan):
+            shot = by_trigger[at]
+            where = f"seq {shot.seq}"
+            found = shot.bottom
+            require(found.found and not shot.flags & FLAG["NO_BOTTOM"], f"{where}: no bottom")
+            require(not shot.flags & FLAG["SHALLOW"], f"{where}: SHALLOW")
+            if end is None:
+                require(not shot.flags & FLAG["BOT_EDGE"], f"{where}: BOT_EDGE at m {found.peak}")
+                require(EDGE_FIRST_CLEAR <= found.peak <= gate - EDGE_LAST_CLEAR_FROM_END,
+                        f"{where}: m {found.peak}")
+                require_bottom(shot, depth)
+                continue
+            require(shot.flags & FLAG["BOT_EDGE"], f"{where}: no BOT_EDGE at m {found.peak}")
+            if end == "start":
+                require(found.peak < EDGE_FIRST_CLEAR, f"{where}: m {found.peak}")
+                require(shot.flags & FLAG["SURF_EDGE"], f"{where}: surface not at the edge")
+                require(abs(found.water_path / 256.0 - depth) < 3.0,
+                        f"{where}: water path {found.water_path / 256.0:.2f}, depth {depth}")
+            else:
+                require(found.peak > gate - EDGE_LAST_CLEAR_FROM_END, f"{where}: m {found.peak}")
+                require(not shot.flags & FLAG["SURF_EDGE"], f"{where}: SURF_EDGE")
+            ends[end] += 1
+        require(ends == {"start": 3, "end": 4}, f"BOT_EDGE shots {ends}")
+    return complete(scn, checks)
+
+
+# ------------------------------------------------------------------------------
 # nav_in_air: beam sines with three shots in air (DR-2)
 # ------------------------------------------------------------------------------
 def case_nav_in_air(build, name, seed):
@@ -1691,6 +1811,8 @@ CASE_TABLE = {
     "shallow": case_shallow,
     "tracker_n1": case_tracker_n1,
     "tracker_n4": case_tracker_n4,
+    "bot_edge": case_bot_edge,
+    "surf_edge": case_surf_edge,
 }
 
 # Cases made for one build only
