@@ -253,6 +253,8 @@ module slr_accum
   marks_t     base_clip_s3;
   samples_t   sample_s3;
   marks_t     clip_s3;
+  samples_t   addend_s3;
+  marks_t     addend_clip_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -266,13 +268,17 @@ module slr_accum
     end
   end
 
-  // Shots that do not read start from zero
+  // Shots that do not read start from zero. The contribution is selected
+  // here, a stage ahead of the adders, because the shot's mode bit would
+  // otherwise fan out to every adder input on the path into stage 4.
   always_ff @(posedge clk) begin
     if (valid_s2) begin
-      base_s3      <= ctrl_s2.mode.read_mem ? read_fields.total : '0;
-      base_clip_s3 <= ctrl_s2.mode.read_mem ? read_fields.clip : '0;
-      sample_s3    <= sample_s2;
-      clip_s3      <= clip_s2;
+      base_s3        <= ctrl_s2.mode.read_mem ? read_fields.total : '0;
+      base_clip_s3   <= ctrl_s2.mode.read_mem ? read_fields.clip : '0;
+      sample_s3      <= sample_s2;
+      clip_s3        <= clip_s2;
+      addend_s3      <= ctrl_s2.mode.contribute ? sample_s2 : '0;
+      addend_clip_s3 <= ctrl_s2.mode.contribute ? clip_s2 : '0;
     end
   end
 
@@ -291,7 +297,7 @@ module slr_accum
     for (int ch = 0; ch < CHANNELS; ch++) begin
       for (int s = 0; s < BEAT_SAMPLES; s++) begin
         raw_sum_s3[ch][s] = RAW_SUM_W'(signed'(base_s3[ch][s]))
-            + (ctrl_s3.mode.contribute ? RAW_SUM_W'(signed'(sample_s3[ch][s])) : '0);
+            + RAW_SUM_W'(signed'(addend_s3[ch][s]));
         overflow_s3[ch][s] = raw_sum_s3[ch][s][RAW_SUM_W-1] != raw_sum_s3[ch][s][RAW_SUM_W-2];
         if (!overflow_s3[ch][s]) begin
           acc_sum_s3[ch][s] = raw_sum_s3[ch][s][SUM_W-1:0];
@@ -304,7 +310,7 @@ module slr_accum
             : SUM_W'(signed'(sample_s3[ch][s]));
       end
     end
-    acc_clip_s3 = base_clip_s3 | (ctrl_s3.mode.contribute ? clip_s3 : '0);
+    acc_clip_s3 = base_clip_s3 | addend_clip_s3;
     out_clip_s3 = ctrl_s3.mode.sum_record ? acc_clip_s3 : clip_s3;
   end
 
