@@ -21,25 +21,46 @@ module slr_regs_counters
   // Saturating counters
   // --------------------------------------------------------------------------
 
-  // An event in the cycle of a clear is counted after it. The clear arrives
-  // late from the register write decode, so it only selects the result.
+  // An event in the cycle of a clear is counted after it. The clear is
+  // decoded late from the write port, so it is registered together with the
+  // events of its cycle, and in the cycle after it the counters read as
+  // those events and count on from them.
+  logic clear_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q <= 1'b0;
+    end else begin
+      clear_q <= map_counters_clear;
+    end
+  end
+
   for (genvar index = 0; index < COUNTERS; index++) begin : g_counter
+    logic                 clear_event_q;
     logic [COUNTER_W-1:0] count_q;
-    logic [COUNTER_W-1:0] count_next;
+    logic [COUNTER_W-1:0] count_view;
     logic                 count_step;
 
-    assign count_step = counter_event[index] && count_q != '1;
-    assign count_next = map_counters_clear ? COUNTER_W'(counter_event[index]) : count_q + 1'b1;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        clear_event_q <= 1'b0;
+      end else if (map_counters_clear) begin
+        clear_event_q <= counter_event[index];
+      end
+    end
+
+    assign count_view = clear_q ? COUNTER_W'(clear_event_q) : count_q;
+    assign count_step = counter_event[index] && count_view != '1;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         count_q <= '0;
-      end else if (map_counters_clear || count_step) begin
-        count_q <= count_next;
+      end else if (clear_q || count_step) begin
+        count_q <= count_view + COUNTER_W'(count_step);
       end
     end
 
-    assign counters_map_value[index] = count_q;
+    assign counters_map_value[index] = count_view;
   end
 
   // --------------------------------------------------------------------------
