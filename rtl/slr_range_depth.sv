@@ -28,7 +28,10 @@ module slr_range_depth
   localparam int unsigned WATER_SLICES     = (WATER_PATH_W + SLICE_W - 1) / SLICE_W;
   localparam int unsigned QUOT_LOW_W       = REM_W;
   localparam int unsigned QUOT_HIGH_W      = SNELL_QUOTIENT_W - QUOT_LOW_W;
-  localparam int unsigned REM_PROD_W       = SLICE_W + REM_W;
+  localparam int unsigned REM_LOW_W        = REM_W / 2;
+  localparam int unsigned REM_HIGH_W       = REM_W - REM_LOW_W;
+  localparam int unsigned REM_LOW_PROD_W   = SLICE_W + REM_LOW_W;
+  localparam int unsigned REM_HIGH_PROD_W  = SLICE_W + REM_HIGH_W;
   localparam int unsigned QUOT_PROD_W      = SLICE_W + QUOT_LOW_W;
   localparam int unsigned QUOT_HIGH_PROD_W = SLICE_W + QUOT_HIGH_W;
   localparam int unsigned DEPTH_SLICES     = (DEPTH_PATH_W + SLICE_W - 1) / SLICE_W;
@@ -86,12 +89,15 @@ module slr_range_depth
   // Stage 2: slice products of W x r and W x q
   // --------------------------------------------------------------------------
 
+  // r and q are each taken in a low and a high part, which keeps every
+  // product short. Stage 3 has room for the extra terms.
   logic                                          valid_s2;
   logic                                          found_s2;
   logic [WATER_SLICES-1:0][         SLICE_W-1:0] rem_water;
   logic [WATER_SLICES-1:0][         SLICE_W-1:0] quot_water;
   logic [WATER_SLICES-1:0][         SLICE_W-1:0] high_water;
-  logic [WATER_SLICES-1:0][      REM_PROD_W-1:0] rem_prod_s2;
+  logic [WATER_SLICES-1:0][  REM_LOW_PROD_W-1:0] rem_low_s2;
+  logic [WATER_SLICES-1:0][ REM_HIGH_PROD_W-1:0] rem_high_s2;
   logic [WATER_SLICES-1:0][     QUOT_PROD_W-1:0] quot_prod_s2;
   logic [WATER_SLICES-1:0][QUOT_HIGH_PROD_W-1:0] quot_high_s2;
 
@@ -111,7 +117,8 @@ module slr_range_depth
     if (valid_s1) begin
       found_s2 <= found_s1;
       for (int slice = 0; slice < WATER_SLICES; slice++) begin
-        rem_prod_s2[slice] <= rem_water[slice] * snell_depth_remainder;
+        rem_low_s2[slice] <= rem_water[slice] * snell_depth_remainder[REM_LOW_W-1:0];
+        rem_high_s2[slice] <= rem_water[slice] * snell_depth_remainder[REM_W-1:REM_LOW_W];
         quot_prod_s2[slice] <= quot_water[slice] * snell_depth_quotient[QUOT_LOW_W-1:0];
         quot_high_s2[slice] <= high_water[slice]
                                * snell_depth_quotient[SNELL_QUOTIENT_W-1:QUOT_LOW_W];
@@ -135,7 +142,8 @@ module slr_range_depth
     dividend = '0;
     product  = '0;
     for (int slice = 0; slice < WATER_SLICES; slice++) begin
-      dividend = dividend + (PATH_DIVIDEND_W'(rem_prod_s2[slice]) << (slice * SLICE_W));
+      dividend = dividend + (PATH_DIVIDEND_W'(rem_low_s2[slice]) << (slice * SLICE_W))
+               + (PATH_DIVIDEND_W'(rem_high_s2[slice]) << (slice * SLICE_W + REM_LOW_W));
       product  = product + (PATH_PRODUCT_W'(quot_prod_s2[slice]) << (slice * SLICE_W))
                + (PATH_PRODUCT_W'(quot_high_s2[slice]) << (slice * SLICE_W + QUOT_LOW_W));
     end
