@@ -38,8 +38,11 @@ module slr_gain
   localparam int unsigned GAIN_FRAC_W = 12;
   localparam int unsigned GAINED_W = LANE_W + GAIN_W;
   localparam int unsigned ROUNDED_W = GAINED_W - GAIN_FRAC_W;
-  localparam int unsigned GAIN_SPLIT_W = GAIN_W / 2;
-  localparam int unsigned GAIN_PART_W = LANE_W + GAIN_SPLIT_W + 1;
+  localparam int unsigned GAIN_PARTS = 4;
+  localparam int unsigned GAIN_DIGIT_W = GAIN_W / GAIN_PARTS;
+  localparam int unsigned GAIN_PART_W = LANE_W + GAIN_DIGIT_W + 1;
+  localparam int unsigned GAIN_CARRY_W = 3;
+  localparam int unsigned LOW_SUM_W = GAIN_FRAC_W + GAIN_CARRY_W;
 
   // Stage of the gain multiply, and the cycles from stream_start to the
   // first value of the table reader
@@ -53,6 +56,11 @@ module slr_gain
 
   if (GREEN_CHANNELS > TREE_LEAVES || GREEN_CHANNELS < 1) begin : g_bad_channels
     $error("slr_gain: %0d green channels do not fit the tree", GREEN_CHANNELS);
+  end
+
+  if (GAIN_PARTS * GAIN_DIGIT_W != GAIN_W || GAIN_PARTS * 2 ** GAIN_FRAC_W > 2 ** LOW_SUM_W)
+  begin : g_bad_gain_parts
+    $error("slr_gain: the low sum of %0d gain parts does not fit", GAIN_PARTS);
   end
 
   if (START_STAGE < 1) begin : g_bad_table_latency
@@ -360,27 +368,39 @@ module slr_gain
   );
 
   // --------------------------------------------------------------------------
-  // Stage 7: gain multiply in two partial products
+  // Stage 7: gain multiply in four partial products
   // --------------------------------------------------------------------------
 
-  // The gain is split into its high and low halves, so each partial product
-  // is 18 x 9. The rounding bias of stage 8 rides in the low product.
-  localparam logic signed [GAIN_PART_W-1:0] GAIN_BIAS = GAIN_PART_W'(2 ** (GAIN_FRAC_W - 1));
+  // The gain is split into four 4-bit digits, so each partial product is
+  // 18 x 5. The bits of the products below the rounding point are summed
+  // here with the rounding bias, and only their carry goes on, so stage 8
+  // adds the parts above the rounding point and that carry.
+  localparam logic [LOW_SUM_W-1:0] GAIN_BIAS = LOW_SUM_W'(2 ** (GAIN_FRAC_W - 1));
 
-  logic        [     GAIN_W-1:0] lane_gain        [   NUM_LANES] [BEAT_SAMPLES];
-  logic signed [ GAIN_SPLIT_W:0] lane_gain_high   [   NUM_LANES] [BEAT_SAMPLES];
-  logic signed [ GAIN_SPLIT_W:0] lane_gain_low    [   NUM_LANES] [BEAT_SAMPLES];
-  logic signed [GAIN_PART_W-1:0] lane_gain_high_s7[   NUM_LANES] [BEAT_SAMPLES];
-  logic signed [GAIN_PART_W-1:0] lane_gain_low_s7 [   NUM_LANES] [BEAT_SAMPLES];
-  logic        [     GAIN_W-1:0] green_gain_s7    [BEAT_SAMPLES];
+  logic        [      GAIN_W-1:0] lane_gain         [   NUM_LANES] [BEAT_SAMPLES];
+  logic signed [   ROUNDED_W-1:0] part_high         [   NUM_LANES] [BEAT_SAMPLES] [GAIN_PARTS];
+  logic        [GAIN_CARRY_W-1:0] part_carry        [   NUM_LANES] [BEAT_SAMPLES];
+  logic signed [   ROUNDED_W-1:0] lane_gain_part_s7 [   NUM_LANES] [BEAT_SAMPLES] [GAIN_PARTS];
+  logic        [GAIN_CARRY_W-1:0] lane_gain_carry_s7[   NUM_LANES] [BEAT_SAMPLES];
+  logic        [      GAIN_W-1:0] green_gain_s7     [BEAT_SAMPLES];
 
   always_comb begin
     for (int bin = 0; bin < BEAT_SAMPLES; bin++) begin
       lane_gain[LANE_GREEN][bin] = table_stream_value[bin];
       lane_gain[LANE_NIR][bin]   = bin_nir_gain_q[bin];
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        lane_gain_high[lane][bin] = $signed({1'b0, lane_gain[lane][bin][GAIN_W-1:GAIN_SPLIT_W]});
-        lane_gain_low[lane][bin]  = $signed({1'b0, lane_gain[lane][bin][GAIN_SPLIT_W-1:0]});
+        logic [LOW_SUM_W-1:0] low_sum;
+        low_sum = GAIN_BIAS;
+        for (int part = 0; part < GAIN_PARTS; part++) begin
+          logic signed [GAIN_PART_W-1:0] product;
+          logic signed [   GAINED_W-1:0] scaled;
+          product = lane_combined_s6[lane][bin] *
+              $signed({1'b0, lane_gain[lane][bin][GAIN_DIGIT_W*part+:GAIN_DIGIT_W]});
+          scaled = GAINED_W'(product) <<< (GAIN_DIGIT_W * part);
+          part_high[lane][bin][part] = ROUNDED_W'(scaled >>> GAIN_FRAC_W);
+          low_sum = low_sum + LOW_SUM_W'(scaled[GAIN_FRAC_W-1:0]);
+        end
+        part_carry[lane][bin] = low_sum[LOW_SUM_W-1:GAIN_FRAC_W];
       end
     end
   end
@@ -395,13 +415,8 @@ module slr_gain
 
   always_ff @(posedge clk) begin
     if (stage_valid_q[GAIN_STAGE-1]) begin
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        for (int bin = 0; bin < BEAT_SAMPLES; bin++) begin
-          lane_gain_high_s7[lane][bin] <= lane_combined_s6[lane][bin] * lane_gain_high[lane][bin];
-          lane_gain_low_s7[lane][bin]  <= lane_combined_s6[lane][bin] * lane_gain_low[lane][bin]
-              + GAIN_BIAS;
-        end
-      end
+      lane_gain_part_s7  <= part_high;
+      lane_gain_carry_s7 <= part_carry;
     end
   end
 
@@ -414,12 +429,13 @@ module slr_gain
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_gain_round
     for (genvar bin = 0; bin < BEAT_SAMPLES; bin++) begin : g_bin
-      logic signed [ GAINED_W-1:0] biased;
+      logic signed [ROUNDED_W-1:0] carry;
       logic signed [ROUNDED_W-1:0] rounded;
 
-      assign biased  = (GAINED_W'(lane_gain_high_s7[lane][bin]) <<< GAIN_SPLIT_W)
-          + GAINED_W'(lane_gain_low_s7[lane][bin]);
-      assign rounded = ROUNDED_W'(biased >>> GAIN_FRAC_W);
+      // floor((v x gain + 2^11) / 2^12)
+      assign carry = ROUNDED_W'(lane_gain_carry_s7[lane][bin]);
+      assign rounded = lane_gain_part_s7[lane][bin][0] + lane_gain_part_s7[lane][bin][1]
+          + lane_gain_part_s7[lane][bin][2] + lane_gain_part_s7[lane][bin][3] + carry;
 
       always_ff @(posedge clk) begin
         if (stage_valid_q[GAIN_STAGE]) begin
