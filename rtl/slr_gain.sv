@@ -5,22 +5,26 @@
 
 module slr_gain
   import slr_pkg::*;
-(
-    input  logic       clk,
-    input  logic       rst_n,
+#(
+    // Both lanes' samples of one beat
+    localparam int unsigned PHASE_SAMPLE_W = NUM_LANES * BEAT_SAMPLES * LANE_W
+) (
+    input  logic                                              clk,
+    input  logic                                              rst_n,
     // The unit reads only the combination and gain fields of the set
     /* verilator lint_off UNUSEDSIGNAL */
-    input  proc_set_t  regs_gain_settings,
+    input  proc_set_t                                         regs_gain_settings,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic       regs_gain_table_bank,
-    input  table_req_t regs_gain_table_req,
-    output table_rsp_t gain_regs_table_rsp,
-    input  logic       accum_gain_valid,
-    input  acc_beat_t  accum_gain_beat,
-    input  acc_desc_t  accum_gain_desc,
-    output logic       gain_mfilt_valid,
-    output lane_beat_t gain_mfilt_beat,
-    output lane_desc_t gain_mfilt_desc
+    input  logic                                              regs_gain_table_bank,
+    input  table_req_t                                        regs_gain_table_req,
+    output table_rsp_t                                        gain_regs_table_rsp,
+    input  logic                                              accum_gain_valid,
+    input  acc_beat_t                                         accum_gain_beat,
+    input  acc_desc_t                                         accum_gain_desc,
+    output logic                                              gain_mfilt_valid,
+    output lane_beat_t                                        gain_mfilt_beat,
+    output lane_desc_t                                        gain_mfilt_desc,
+    output logic       [BEAT_SAMPLES-1:0][PHASE_SAMPLE_W-1:0] gain_mfilt_phase_sample
 );
 
   // --------------------------------------------------------------------------
@@ -424,8 +428,15 @@ module slr_gain
   // Stage 8: gain sum, rounding and saturation
   // --------------------------------------------------------------------------
 
-  logic signed [LANE_W-1:0] lane_sample_s8[   NUM_LANES] [BEAT_SAMPLES];
-  logic        [GAIN_W-1:0] green_gain_s8 [BEAT_SAMPLES];
+  logic signed [LANE_W-1:0] lane_sample_s8[NUM_LANES][BEAT_SAMPLES];
+  logic [GAIN_W-1:0] green_gain_s8[BEAT_SAMPLES];
+
+  // The filter forms its products from the samples as they enter its
+  // window, so each of its phases gets a copy of its own. dont_touch stops
+  // synthesis from joining the copies back into one high fan-out register.
+  logic [NUM_LANES-1:0][BEAT_SAMPLES-1:0][LANE_W-1:0] lane_sample_next;
+  (* dont_touch = "true" *)
+  logic [BEAT_SAMPLES-1:0][PHASE_SAMPLE_W-1:0] phase_sample_s8;
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_gain_round
     for (genvar bin = 0; bin < BEAT_SAMPLES; bin++) begin : g_bin
@@ -437,19 +448,31 @@ module slr_gain
       assign rounded = lane_gain_part_s7[lane][bin][0] + lane_gain_part_s7[lane][bin][1]
           + lane_gain_part_s7[lane][bin][2] + lane_gain_part_s7[lane][bin][3] + carry;
 
+      always_comb begin
+        if (rounded > ROUNDED_W'(LANE_MAX)) begin
+          lane_sample_next[lane][bin] = LANE_MAX;
+        end else if (rounded < ROUNDED_W'(LANE_MIN)) begin
+          lane_sample_next[lane][bin] = LANE_MIN;
+        end else begin
+          lane_sample_next[lane][bin] = LANE_W'(rounded);
+        end
+      end
+
       always_ff @(posedge clk) begin
         if (stage_valid_q[GAIN_STAGE]) begin
-          if (rounded > ROUNDED_W'(LANE_MAX)) begin
-            lane_sample_s8[lane][bin] <= LANE_MAX;
-          end else if (rounded < ROUNDED_W'(LANE_MIN)) begin
-            lane_sample_s8[lane][bin] <= LANE_MIN;
-          end else begin
-            lane_sample_s8[lane][bin] <= LANE_W'(rounded);
-          end
+          lane_sample_s8[lane][bin] <= lane_sample_next[lane][bin];
         end
       end
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid_q[GAIN_STAGE]) begin
+      phase_sample_s8 <= {BEAT_SAMPLES{lane_sample_next}};
+    end
+  end
+
+  assign gain_mfilt_phase_sample = phase_sample_s8;
 
   always_ff @(posedge clk) begin
     if (stage_valid_q[GAIN_STAGE]) begin

@@ -5,19 +5,23 @@
 
 module slr_mfilt
   import slr_pkg::*;
-(
-    input  logic       clk,
-    input  logic       rst_n,
+#(
+    // Both lanes' samples of one beat
+    localparam int unsigned PHASE_SAMPLE_W = NUM_LANES * BEAT_SAMPLES * LANE_W
+) (
+    input  logic                                              clk,
+    input  logic                                              rst_n,
     // The unit reads only the filter fields of the set
     /* verilator lint_off UNUSEDSIGNAL */
-    input  proc_set_t  regs_mfilt_settings,
+    input  proc_set_t                                         regs_mfilt_settings,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic       gain_mfilt_valid,
-    input  lane_beat_t gain_mfilt_beat,
-    input  lane_desc_t gain_mfilt_desc,
-    output logic       mfilt_surf_valid,
-    output filt_beat_t mfilt_surf_beat,
-    output lane_desc_t mfilt_surf_desc
+    input  logic                                              gain_mfilt_valid,
+    input  lane_beat_t                                        gain_mfilt_beat,
+    input  lane_desc_t                                        gain_mfilt_desc,
+    input  logic       [BEAT_SAMPLES-1:0][PHASE_SAMPLE_W-1:0] gain_mfilt_phase_sample,
+    output logic                                              mfilt_surf_valid,
+    output filt_beat_t                                        mfilt_surf_beat,
+    output lane_desc_t                                        mfilt_surf_desc
 );
 
   // --------------------------------------------------------------------------
@@ -118,18 +122,27 @@ module slr_mfilt
   // that they read, so a window bit drives the multipliers of two phases
   // only. dont_touch stops synthesis from joining the equal bins of the
   // copies back into one high fan-out register.
-  logic [NUM_LANES-1:0][BEAT_SAMPLES-1:0][TAPS-1:0][LANE_W-1:0] phase_window;
+  //
+  // The lanes form their products as the window shifts, from the value that
+  // each bin takes at the shift. The oldest beat of the window is then never
+  // read, and it is not kept.
+  logic [   NUM_LANES-1:0][BEAT_SAMPLES-1:0][        TAPS-1:0][LANE_W-1:0] phase_window_next;
+  logic [BEAT_SAMPLES-1:0][   NUM_LANES-1:0][BEAT_SAMPLES-1:0][LANE_W-1:0] phase_sample;
+  logic [BEAT_SAMPLES-1:0][        TAPS-1:0]                               phase_window_zero;
+
+  assign phase_sample = gain_mfilt_phase_sample;
 
   for (genvar copy = 0; copy < WINDOW_COPIES; copy++) begin : g_window
     localparam int unsigned FIRST_BIN = copy * COPY_PHASES;
+    localparam int unsigned FIRST_KEPT = FIRST_BIN + BEAT_SAMPLES;
 
     (* dont_touch = "true" *)
-    logic [NUM_LANES-1:0][WINDOW_BINS-1:FIRST_BIN][LANE_W-1:0] window_q;
+    logic [NUM_LANES-1:0][WINDOW_BINS-1:FIRST_KEPT][LANE_W-1:0] window_q;
 
     always_ff @(posedge clk) begin
       if (window_shift) begin
         for (int lane = 0; lane < NUM_LANES; lane++) begin
-          for (int bin = FIRST_BIN; bin < NEWEST_BIN; bin++) begin
+          for (int bin = FIRST_KEPT; bin < NEWEST_BIN; bin++) begin
             window_q[lane][bin] <= window_clear ? '0 : window_q[lane][bin+BEAT_SAMPLES];
           end
           for (int bin = 0; bin < BEAT_SAMPLES; bin++) begin
@@ -140,9 +153,23 @@ module slr_mfilt
       end
     end
 
+    // Bin b takes bin b + 4 at a shift, or a sample of the input beat for
+    // the newest beat. The products read the input from the phase's own
+    // copy, which holds the same samples as the beat.
     for (genvar phase = FIRST_BIN; phase < FIRST_BIN + COPY_PHASES; phase++) begin : g_phase
-      for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_window_lane
-        assign phase_window[lane][phase] = window_q[lane][phase+TAPS-1:phase];
+      for (genvar tap = 0; tap < TAPS; tap++) begin : g_tap
+        if (phase + tap < NEWEST_BIN) begin : g_older
+          for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_window_lane
+            assign phase_window_next[lane][phase][tap] = window_q[lane][phase+tap+BEAT_SAMPLES];
+          end
+          assign phase_window_zero[phase][tap] = window_clear;
+        end else begin : g_newest
+          for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_window_lane
+            assign phase_window_next[lane][phase][tap] =
+                phase_sample[phase][lane][phase+tap-NEWEST_BIN];
+          end
+          assign phase_window_zero[phase][tap] = !gain_mfilt_valid;
+        end
       end
     end
   end
@@ -181,14 +208,16 @@ module slr_mfilt
     slr_mfilt_lane #(
         .STAGES(STAGES)
     ) u_lane (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .coef_load (settings_load),
-        .stage_load(stage_load),
-        .window    (phase_window[lane]),
-        .coef      (regs_mfilt_settings.coef[lane]),
-        .filt_shift(filt_shift_q[lane]),
-        .filtered  (lane_filtered[lane])
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .coef_load  (settings_load),
+        .stage_load (stage_load),
+        .window_load(window_shift),
+        .window_next(phase_window_next[lane]),
+        .window_zero(phase_window_zero),
+        .coef       (regs_mfilt_settings.coef[lane]),
+        .filt_shift (filt_shift_q[lane]),
+        .filtered   (lane_filtered[lane])
     );
   end
 

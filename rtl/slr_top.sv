@@ -168,31 +168,38 @@ module slr_top
   // Gain, filter, surface
   // --------------------------------------------------------------------------
 
+  // Both lanes' samples of one beat, one copy for each filter phase
+  localparam int unsigned PHASE_SAMPLE_W = NUM_LANES * BEAT_SAMPLES * LANE_W;
+
+  logic [BEAT_SAMPLES-1:0][PHASE_SAMPLE_W-1:0] gain_mfilt_phase_sample;
+
   slr_gain u_gain (
-      .clk                 (clk),
-      .rst_n               (rst_sync_n),
-      .regs_gain_settings  (regs_proc),
-      .regs_gain_table_bank(regs_gain_table_bank),
-      .regs_gain_table_req (regs_gain_table_req),
-      .gain_regs_table_rsp (gain_regs_table_rsp),
-      .accum_gain_valid    (accum_gain_valid),
-      .accum_gain_beat     (accum_gain_beat),
-      .accum_gain_desc     (accum_gain_desc),
-      .gain_mfilt_valid    (gain_mfilt_valid),
-      .gain_mfilt_beat     (gain_mfilt_beat),
-      .gain_mfilt_desc     (gain_mfilt_desc)
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .regs_gain_settings     (regs_proc),
+      .regs_gain_table_bank   (regs_gain_table_bank),
+      .regs_gain_table_req    (regs_gain_table_req),
+      .gain_regs_table_rsp    (gain_regs_table_rsp),
+      .accum_gain_valid       (accum_gain_valid),
+      .accum_gain_beat        (accum_gain_beat),
+      .accum_gain_desc        (accum_gain_desc),
+      .gain_mfilt_valid       (gain_mfilt_valid),
+      .gain_mfilt_beat        (gain_mfilt_beat),
+      .gain_mfilt_desc        (gain_mfilt_desc),
+      .gain_mfilt_phase_sample(gain_mfilt_phase_sample)
   );
 
   slr_mfilt u_mfilt (
-      .clk                (clk),
-      .rst_n              (rst_sync_n),
-      .regs_mfilt_settings(regs_proc),
-      .gain_mfilt_valid   (gain_mfilt_valid),
-      .gain_mfilt_beat    (gain_mfilt_beat),
-      .gain_mfilt_desc    (gain_mfilt_desc),
-      .mfilt_surf_valid   (mfilt_surf_valid),
-      .mfilt_surf_beat    (mfilt_surf_beat),
-      .mfilt_surf_desc    (mfilt_surf_desc)
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .regs_mfilt_settings    (regs_proc),
+      .gain_mfilt_valid       (gain_mfilt_valid),
+      .gain_mfilt_beat        (gain_mfilt_beat),
+      .gain_mfilt_desc        (gain_mfilt_desc),
+      .gain_mfilt_phase_sample(gain_mfilt_phase_sample),
+      .mfilt_surf_valid       (mfilt_surf_valid),
+      .mfilt_surf_beat        (mfilt_surf_beat),
+      .mfilt_surf_desc        (mfilt_surf_desc)
   );
 
   slr_surf u_surf (
