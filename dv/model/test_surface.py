@@ -85,6 +85,76 @@ def test_tail_outside_gate():
 
 
 # ------------------------------------------------------------------------------
+# Clipped green surface
+# ------------------------------------------------------------------------------
+def test_clipped_green_plain_fit():
+    # Flat top: b0 = 28 (threshold 100), window 8 covers bins 28 to 35, m = 30.
+    # a = 950, p = 1000, q = 990, den = 2 (2000 - 1940) = 120, t = y(38) = 400.
+    # Unclipped green: c = floor(2000 / 16) = 125, num = 40 - 125 = -85,
+    # frac = -floor(21760 / 120) = -181, pos = 7680 - 181 + 128 = 7627.
+    # Clipped green: c = 0, k = 128, num = 40, frac = floor(10240 / 120) = 85,
+    # pos = 7680 + 85 + 128 = 7893, as in the NIR lane.
+    y = lane({28: 150, 29: 950, 30: 1000, 31: 990, 32: 300, 38: 400})
+    threshold = np.full(GATE, 100, dtype=np.int64)
+    clip = np.zeros(GATE, dtype=bool)
+    green = dsp.surface(y, threshold, clip, 8, 128, GREEN_FIT)
+    assert not green.clipped and green.peak == 30
+    assert green.fraction == -181 and green.position == 7627
+
+    # A clip mark at m, or at the window's last bin 35, selects the plain fit
+    for mark in (30, 35):
+        clip = np.zeros(GATE, dtype=bool)
+        clip[mark] = True
+        green = dsp.surface(y, threshold, clip, 8, 128, GREEN_FIT)
+        nir = dsp.surface(y, threshold, clip, 8, 128, NIR_FIT)
+        assert green.clipped and nir.clipped, mark
+        assert green.fraction == nir.fraction == 85, mark
+        assert green.position == nir.position == 7893, mark
+
+    # A clip mark at bin 36, past the window, leaves the surface unclipped
+    clip = np.zeros(GATE, dtype=bool)
+    clip[36] = True
+    green = dsp.surface(y, threshold, clip, 8, 128, GREEN_FIT)
+    assert not green.clipped and green.fraction == -181
+
+    # t = 1000: c = 312, num = -272, floor(69632 / 120) = 580, held at -255
+    # unclipped. Clipped, the fraction stays 85.
+    y[38] = 1000
+    clip = np.zeros(GATE, dtype=bool)
+    assert dsp.surface(y, threshold, clip, 8, 128, GREEN_FIT).fraction == -255
+    clip[31] = True
+    assert dsp.surface(y, threshold, clip, 8, 128, GREEN_FIT).fraction == 85
+
+    # Plain fit limit k = 128: a = 0, p = q = 100 gives num = 100, den = 200,
+    # floor(25600 / 200) = 128. Unclipped with t = -64, c = -20, num = 120 and
+    # the fraction is 153 (test_limits). Clipped, 128.
+    # b0 = m = 30 with threshold 99, the first of the two largest bins.
+    y = lane({30: 100, 31: 100, 38: -64})
+    threshold = np.full(GATE, 99, dtype=np.int64)
+    clip = np.zeros(GATE, dtype=bool)
+    green = dsp.surface(y, threshold, clip, 8, 0, GREEN_FIT)
+    assert green.peak == 30 and green.fraction == 153
+    clip[31] = True
+    green = dsp.surface(y, threshold, clip, 8, 0, GREEN_FIT)
+    assert green.peak == 30 and green.fraction == 128 and green.position == 7808
+
+
+def test_clipped_green_edge():
+    # The edge rule is the lane's own, clipped or not: the green lane reads
+    # m + 8, so m = 44 > S - 21 = 43 is at the edge, and the NIR lane is not.
+    y = lane({40: 150, 41: 300, 42: 600, 43: 950, 44: 1000, 45: 990, 46: 300})
+    threshold = np.full(GATE, 100, dtype=np.int64)
+    clip = np.zeros(GATE, dtype=bool)
+    clip[44] = True
+    green = dsp.surface(y, threshold, clip, 8, 128, GREEN_FIT)
+    nir = dsp.surface(y, threshold, clip, 8, 128, NIR_FIT)
+    assert green.clipped and green.peak == 44
+    assert green.edge and not nir.edge
+    # a = 950, p = 1000, q = 990: frac = 85 in both lanes
+    assert green.fraction == nir.fraction == 85
+
+
+# ------------------------------------------------------------------------------
 # Edge
 # ------------------------------------------------------------------------------
 def test_edge_bins():
