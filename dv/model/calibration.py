@@ -66,10 +66,8 @@ def settings_copy(values, build):
     return copy
 
 
-def envelope(values, gain_table, build, waves, positions, phases=PHASES, adc=None):
-    """Largest y(s + j) / y(s) over the waves, positions and phases. adc,
-    when given, is the channels' (scale, headroom) pair of arrays: each
-    channel's return is scaled and held at its headroom, as the ADC clips it."""
+def envelope(values, gain_table, build, waves, positions, phases=PHASES):
+    """Largest y(s + j) / y(s) over the waves, positions and phases."""
     figures = FIGURES[build]
     copy = settings_copy(values, build)
     settings = Settings(copy, figures)
@@ -87,9 +85,6 @@ def envelope(values, gain_table, build, waves, positions, phases=PHASES, adc=Non
                 samples = np.zeros((figures.channels, gate), dtype=np.int64)
                 for channel in range(figures.channels):
                     shape = return_shape(shifted, bins, channel == figures.nir)
-                    if adc is not None:
-                        scale, headroom = adc
-                        shape = np.minimum(scale[channel] * shape, headroom[channel])
                     samples[channel] = np.rint(shape).astype(np.int64)
                 lanes = dsp.process(samples, clip, noise, 1, settings, figures, gain_table)
                 lane, start, _ = bottom.start_bin(lanes["green"], lanes["nir"], search, gate)

@@ -185,10 +185,6 @@ class Fit:
 NIR_FIT = Fit()
 GREEN_FIT = Fit(limit=255, tail_lead=8, tail_weight=5)
 
-# A clipped surface has a flat top and a small den, so the tail correction
-# would swing its fraction to the limit. It takes the plain fit instead.
-CLIPPED_FIT = NIR_FIT
-
 
 def fit_bins(peak, fit):
     bins = [peak - 1, peak, peak + 1]
@@ -249,9 +245,8 @@ def surface(filtered, threshold, clip, window, offset, fit=NIR_FIT):
     start = int(hits[0])
     end = min(start + window - 1, gate - 1)
     peak = start + int(np.argmax(filtered[start:end + 1]))
-    clipped = bool(clip[start:end + 1].any())
 
-    fitted = fraction(filtered, peak, CLIPPED_FIT if clipped else fit)
+    fitted = fraction(filtered, peak, fit)
     position = min(max(256 * peak + fitted + offset, 0), LIMIT_20)
 
     below = np.flatnonzero(~above[start:])
@@ -264,8 +259,7 @@ def surface(filtered, threshold, clip, window, offset, fit=NIR_FIT):
         position=position,
         width=min(width, WIDTH_LIMIT),
         amplitude=int(filtered[peak]),
-        clipped=clipped,
-        # The edge keeps the lane's own bins whether the surface is clipped or not
+        clipped=bool(clip[start:end + 1].any()),
         edge=start == 0 or fit_at_edge(peak, gate, fit),
     )
 

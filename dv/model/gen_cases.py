@@ -29,7 +29,6 @@ import calibration
 import casefile
 import dsp
 import regs
-import waveforms
 from regs import FIGURES
 from slr_model import FLAG, Model, unpack_record
 from stimulus import NavPlan, Scenario, Wave, nav_word
@@ -1796,72 +1795,6 @@ def case_tracker_n4(build, name, seed):
     return case_tracker(build, name, seed, 4)
 
 
-# ------------------------------------------------------------------------------
-# green_clipped: clipped green surfaces over faint bottoms, NIR lane off
-# ------------------------------------------------------------------------------
-# Green surface peaks as multiples of the level at which the first green
-# channel clips
-CLIP_OVERDRIVE = (1.3, 2.0, 3.0, 5.0, 8.0)
-
-
-def case_green_clipped(build, name, seed):
-    scn = Scenario(name, build, 60000, seed)
-    figures = scn.figures
-    gate = figures.gate
-    enable = ((1 << figures.channels) - 1) & ~(1 << figures.nir)
-    values = bottom_profile(build, {regs.CH_ENABLE: enable})
-    table = smooth_gain(seed)
-    headroom = waveforms.FULL_SCALE - scn.base.astype(np.float64)
-    clip_level = min(headroom[c] / scn.scale[c] for c in figures.green)
-    turbid = Wave(nir=0.0, volume=120.0, decay=35.0)
-    waves = [dataclasses.replace(turbid, green=clip_level * overdrive)
-             for overdrive in CLIP_OVERDRIVE]
-    # The decay table follows the clipped returns as the ADC delivers them,
-    # because a flat top spreads the filtered surface
-    decay = calibration.entries(
-        calibration.envelope(values, table, build, waves, [60.0, 0.25 * gate],
-                             adc=(scn.scale, headroom)),
-        values[regs.DECAY_STEP])
-    start = setup(scn, values, table, decay=decay)
-    depths = (60.0, 90.0, 140.0, 220.0) if build == "large" else (60.0, 90.0, 140.0)
-    # Faint bottoms, with confidences of about 5 to 25
-    bottom_amp = 35.0
-    plan = []
-    cycle = start
-    for depth in depths:
-        for wave in waves:
-            surface = float(scn.rng.uniform(50, min(0.3 * gate, gate - depth - 60)))
-            shot_wave = dataclasses.replace(wave, surface=surface, bottom=depth,
-                                            bottom_amp=bottom_amp)
-            scn.trigger(cycle, shot_wave)
-            plan.append((cycle, depth))
-            cycle += 1000
-
-    def checks(result):
-        require_one_record_per_trigger(result)
-        by_trigger = {shot.trigger: shot for shot in result.shots}
-        tail_moves = 0
-        for at, depth in plan:
-            shot = by_trigger[at]
-            where = f"seq {shot.seq}"
-            green = shot.lanes["green"]
-            require(not shot.lanes["nir"].found, f"{where}: NIR surface")
-            require(not shot.flags & FLAG["SURF_NIR"], f"{where}: SURF_NIR")
-            require(green.found and green.clipped, f"{where}: green surface not clipped")
-            require(shot.flags & FLAG["SURF_CLIPPED"], f"{where}: SURF_CLIPPED clear")
-            require(not shot.flags & FLAG["SURF_EDGE"], f"{where}: SURF_EDGE")
-            require_bottom(shot, depth, lane="green")
-            error = green.position / 256.0 - shot.wave.surface
-            require(abs(error) < 0.5, f"{where}: surface {error:+.2f} bins from its wave")
-            plain = dsp.fraction(shot.lanes["green_y"], green.peak, dsp.NIR_FIT)
-            require(green.fraction == plain, f"{where}: clipped fit {green.fraction}, plain {plain}")
-            if dsp.fraction(shot.lanes["green_y"], green.peak, dsp.GREEN_FIT) != plain:
-                tail_moves += 1
-        # The tail correction would have moved most of these surfaces
-        require(tail_moves >= len(plan) // 2, f"tail correction moves {tail_moves} fits")
-    return complete(scn, checks)
-
-
 CASE_TABLE = {
     "smoke": case_smoke,
     "pulses_in_air": case_pulses_in_air,
@@ -1887,7 +1820,6 @@ CASE_TABLE = {
     "tracker_n4": case_tracker_n4,
     "bot_edge": case_bot_edge,
     "surf_edge": case_surf_edge,
-    "green_clipped": case_green_clipped,
 }
 
 # Cases made for one build only
