@@ -381,10 +381,8 @@ where *t* = *y*\ (*m* + 8) when *m* + 8 ≤ S − 1, and *t* = 0 otherwise. The
 volume backscatter under a green surface return adds a step that rises with
 the surface and pulls the maximum late. The level *t*, eight bins after the
 maximum, measures that step, and *c* removes its slope from *q* − *a*. The
-weight 5/16 suits a template matched to the pulse. A clipped green surface
-(defined below) has *c* = 0 and *k* = 128, as in the NIR lane, because its
-flat top leaves den small and the correction would drive the fraction to its
-limit. The corrected position (Q12.8, unsigned) is
+weight 5/16 suits a template matched to the pulse. The corrected position
+(Q12.8, unsigned) is
 
     pos = clamp(256 m + frac + LANE_OFFSET, 0, 2^20 − 1)
 

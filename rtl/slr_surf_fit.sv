@@ -92,9 +92,9 @@ module slr_surf_fit
 
     assign peak = lane_fit_peak_s8[lane];
 
-    // Green tail correction, left out on a clipped surface
+    // Green tail correction
     if (lane == LANE_GREEN) begin : g_tail
-      assign tail_term = peak.clipped ? '0 : NUM_W'(signed'(peak.tail_scaled) >>> TAIL_SHIFT);
+      assign tail_term = NUM_W'(signed'(peak.tail_scaled) >>> TAIL_SHIFT);
     end else begin : g_no_tail
       logic unused_tail;
       assign unused_tail = ^peak.tail_scaled;
@@ -189,13 +189,11 @@ module slr_surf_fit
   // Fraction, position and lane result
   // --------------------------------------------------------------------------
 
-  // An unclipped green surface takes the quotient up to the divider's
-  // saturation
+  // The green lane takes the quotient up to the divider's saturation
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       frac_magnitude[lane] = div_out_quotient;
-      if ((lane != LANE_GREEN || terms_s9[lane].clipped)
-          && div_out_quotient > DIV_QUOTIENT_W'(FRAC_LIMIT)) begin
+      if (lane != LANE_GREEN && div_out_quotient > DIV_QUOTIENT_W'(FRAC_LIMIT)) begin
         frac_magnitude[lane] = DIV_QUOTIENT_W'(FRAC_LIMIT);
       end
       frac[lane] = '0;

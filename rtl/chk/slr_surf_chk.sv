@@ -133,9 +133,8 @@ module slr_surf_chk
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     localparam int unsigned FRAC_MAX = (lane == LANE_GREEN) ? GREEN_FRAC_LIMIT : FRAC_LIMIT;
 
-    int unsigned            window_end;
-    surf_lane_t             result;
-    logic        [FRAC_W:0] frac_max;
+    int unsigned window_end;
+    surf_lane_t  result;
 
     assign window_end = (int'(lane_fit_peak_s8[lane].start) + int'(surf_lane_window) - 1
                          > GATE_SAMPLES - 1) ? GATE_SAMPLES - 1
@@ -166,13 +165,11 @@ module slr_surf_chk
         surf_regs_valid && !result.found |-> result == '0)
     else $error("slr_surf: lane %0d has fields without a surface", lane);
 
-    // A clipped surface has the plain limit in every lane
-    assign frac_max = result.clipped ? (FRAC_W + 1)'(FRAC_LIMIT) : (FRAC_W + 1)'(FRAC_MAX);
-
     a_frac_range :
     assert property (@(posedge clk) disable iff (!rst_n)
         surf_regs_valid && result.found |->
-        result.frac >= -signed'(frac_max) && result.frac <= signed'(frac_max))
+        result.frac >= -signed'((FRAC_W + 1)'(FRAC_MAX))
+        && result.frac <= signed'((FRAC_W + 1)'(FRAC_MAX)))
     else $error("slr_surf: lane %0d fraction %0d out of range", lane, result.frac);
 
     a_edge_no_fit :
