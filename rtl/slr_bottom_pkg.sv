@@ -86,7 +86,7 @@ package slr_bottom_pkg;
   localparam int unsigned LANE_IDX_W      = $clog2(NUM_LANES);
   localparam int unsigned AMP_W           = FILT_W - 1;
   localparam int unsigned DECAY_SHIFT     = 16;
-  localparam int unsigned PROD_SLICE_W    = 8;
+  localparam int unsigned PROD_SLICE_W    = 4;
   localparam int unsigned RESID_W         = FILT_W + 1;
   localparam int unsigned REGION_W        = $clog2(GATE_SAMPLES + 2 ** BLANK_W);
   localparam int unsigned SHIFT_BINS_W    = $clog2(START_SHIFT_MAX) + 2;
@@ -105,6 +105,23 @@ package slr_bottom_pkg;
   localparam int unsigned FIT_DIVIDEND_W  = NUM_MAG_W + FRAC_W;
   localparam int unsigned FIT_DIVISOR_W   = DEN_HALF_W;
   localparam int unsigned FRAC_LIMIT      = 128;
+  // verilog_format: on
+
+  // --------------------------------------------------------------------------
+  // Gate edge
+  // --------------------------------------------------------------------------
+
+  // A filtered bin reads the input from 11 bins before to 12 after it, and
+  // the fit reads one bin either side of the peak. A peak outside
+  // EDGE_LOW_BIN to EDGE_HIGH_BIN has a fit whose filter support leaves the
+  // gate.
+
+  // verilog_format: off
+  localparam int unsigned FILT_LEAD_BINS  = TAPS / 2 - 1;
+  localparam int unsigned FILT_TRAIL_BINS = TAPS / 2;
+  localparam int unsigned FIT_REACH_BINS  = 1;
+  localparam int unsigned EDGE_LOW_BIN    = FILT_LEAD_BINS + FIT_REACH_BINS;
+  localparam int unsigned EDGE_HIGH_BIN   = GATE_SAMPLES - 1 - FILT_TRAIL_BINS - FIT_REACH_BINS;
   // verilog_format: on
 
   // --------------------------------------------------------------------------
