@@ -48,7 +48,7 @@ SPACE := $(subst ,, )
 
 require = test -f $(1) || { echo "error: $(1) is missing" >&2; exit 1; }
 
-.PHONY: all lint elab test test-verilator coverage formal synth accuracy range-accuracy mutants clean
+.PHONY: all lint elab test test-verilator coverage formal synth pnr accuracy range-accuracy mutants clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -89,6 +89,10 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # again when it or any model source changes.
 CASE_DIR        := build/cases
 CASE_GENERATORS :=
+CASE_GENERATORS += dv/model/gen_tracker.py
+CASE_GENERATORS += dv/model/gen_sustained.py
+CASE_GENERATORS += dv/model/gen_sets.py
+CASE_GENERATORS += dv/model/gen_depth.py
 MODEL_SOURCES   := $(wildcard dv/model/*.py)
 CASE_STAMPS      = $(foreach generator,$(CASE_GENERATORS),$(CASE_DIR)/.$(basename $(notdir $(generator))).stamp)
 
@@ -103,37 +107,32 @@ $(CASE_DIR)/.%.stamp: dv/model/%.py $(MODEL_SOURCES)
 # ------------------------------------------------------------------------------
 # Simulation
 # ------------------------------------------------------------------------------
-test: cases
+# Hand-worked checks of the model's surface, bottom and range arithmetic run
+# ahead of the simulations that use its expected records.
+.PHONY: model-checks
+model-checks:
+	$(PYTHON) dv/model/test_surface.py
+	$(PYTHON) dv/model/test_bottom_range.py
+
+test: cases model-checks
 	$(PYTHON) dv/scripts/run_tests.py --sim $(SIM) -j $(JOBS)
 
 test-verilator:
 	$(PYTHON) dv/scripts/run_tests.py --sim verilator -j $(JOBS) --smoke
 
-# Surface range error of the accuracy cases against the waveform truth. Old
-# record dumps are removed first so that a failed run cannot reuse them.
-ACCURACY_CASES := accuracy_large accuracy_small dr7_symmetric_large dr7_symmetric_small \
-                  accuracy_green_large accuracy_green_small
-BOTTOM_CASES   := bottom_accuracy_large bottom_accuracy_small bottom_weak_n64_large \
-                  bottom_weak_n16_small bottom_clipped_large bottom_clipped_small \
-                  bottom_shallow_large bottom_shallow_small bottom_gate_end_large \
-                  bottom_gate_end_small bottom_backscatter_large bottom_backscatter_small
+# Accuracy targets of the committed accuracy cases and of the generated sets,
+# measured against the waveform truth from the records that their tests dump.
+# Old record dumps are removed first so that a failed run cannot reuse them. A
+# missed target fails unless it is listed in dv/tests/known_issues.txt, and the
+# report ends with N passed, N failed.
+ACCURACY_REPORT := $(PYTHON) dv/model/accuracy_report.py
 
 accuracy: cases
-	rm -f $(ACCURACY_CASES:%=$(BUILD_DIR)/sim/%.records) $(BOTTOM_CASES:%=$(BUILD_DIR)/sim/%.records)
+	$(ACCURACY_REPORT) --clean
 	status=0; \
 	$(PYTHON) dv/scripts/run_tests.py --sim $(SIM) -j $(JOBS) \
-	  --filter '^($(subst $(SPACE),|,$(strip $(ACCURACY_CASES) $(BOTTOM_CASES))))$$' \
-	  --no-known-issues || status=1; \
-	for case in $(ACCURACY_CASES); do \
-	  echo "=== $$case"; \
-	  $(PYTHON) dv/model/accuracy.py $(BUILD_DIR)/sim/$$case.records \
-	    dv/tests/cases/$$case/truth.txt || status=1; \
-	done; \
-	for case in $(BOTTOM_CASES); do \
-	  echo "=== $$case"; \
-	  $(PYTHON) dv/model/bottom_accuracy.py $(BUILD_DIR)/sim/$$case.records \
-	    dv/tests/cases/$$case/truth.txt || status=1; \
-	done; \
+	  --filter "$$($(ACCURACY_REPORT) --tests)" || status=1; \
+	$(ACCURACY_REPORT) || status=1; \
 	exit $$status
 
 # Depth and horizontal offset against float64 over the vector set of the range
@@ -147,6 +146,33 @@ range-accuracy: cases
 	  --no-known-issues || status=1; \
 	grep -h 'worst' $(RANGE_LOG) || status=1; \
 	exit $$status
+
+# Depth and horizontal offset of the depth cases' records against float64 from
+# each record's own water path and the exact geometry. A case fails above 2 mm
+# unless CASE_float64 is listed in dv/tests/known_issues.txt. Old record dumps
+# are removed first so that a failed run cannot reuse them.
+DEPTH_CASES := depth_large depth_small
+
+.PHONY: depth-accuracy
+depth-accuracy: cases
+	rm -f $(DEPTH_CASES:%=$(BUILD_DIR)/sim/%.records)
+	passed=0; failed=0; known=0; \
+	$(PYTHON) dv/scripts/run_tests.py --sim $(SIM) -j $(JOBS) \
+	  --filter '^($(subst $(SPACE),|,$(DEPTH_CASES)))$$' --no-known-issues || failed=$$((failed + 1)); \
+	for case in $(DEPTH_CASES); do \
+	  echo "=== $$case"; \
+	  status=0; \
+	  $(PYTHON) dv/model/depth_accuracy.py $(BUILD_DIR)/sim/$$case.records \
+	    $(CASE_DIR)/$$case/truth.txt --known $${case}_float64 || status=$$?; \
+	  case $$status in \
+	    0) passed=$$((passed + 1)) ;; \
+	    3) known=$$((known + 1)) ;; \
+	    *) failed=$$((failed + 1)) ;; \
+	  esac; \
+	done; \
+	echo "known issues: $$known (listed)"; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0
 
 # ------------------------------------------------------------------------------
 # Coverage
@@ -194,6 +220,15 @@ synth:
 	$(call synth_cmd,$(call build_list,$(SYNTH_BUILD)),$(TOP),$(SDC),$(BUILD_DIR)/synth,$(SLOW_LIBS) $(MACRO_LIBS),$(DONT_USE),$(RESET_PORT),$(JOBS)) \
 	  2>&1 | tee $(BUILD_DIR)/synth/synth.log
 	$(PYTHON) $(synth_report) $(BUILD_DIR)/synth --top $(TOP) --config $(LAYOUT_CONFIG)
+
+# ------------------------------------------------------------------------------
+# Layout
+# ------------------------------------------------------------------------------
+# Synthesis, layout, sign-off reports, equivalence and a gate-level run of
+# each build, outside CI.
+include tools/pnr.mk
+
+pnr: $(addprefix pnr-,$(PNR_BUILDS))
 
 # ------------------------------------------------------------------------------
 # Housekeeping

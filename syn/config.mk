@@ -5,41 +5,65 @@
 # ------------------------------------------------------------------------------
 # Design
 # ------------------------------------------------------------------------------
-export PLATFORM         = asap7
-export DESIGN_NAME      = slr_top
-export DESIGN_NICKNAME  = slr_top_$(SLR_BUILD)
+export PLATFORM            = asap7
+export DESIGN_NAME         = slr_top
+export DESIGN_NICKNAME     = slr_top_$(SLR_BUILD)
 
-SLR_ROOT               := $(abspath $(dir $(DESIGN_CONFIG))..)
-SLR_BUILD              ?= large
-SLR_FILE_LIST          := $(SLR_ROOT)/rtl/slr_$(SLR_BUILD).f
+SLR_ROOT                  := $(abspath $(dir $(DESIGN_CONFIG))..)
+SLR_BUILD                 ?= large
+SLR_FILE_LIST             := $(SLR_ROOT)/rtl/slr_$(SLR_BUILD).f
 
-export VERILOG_FILES    = $(addprefix $(SLR_ROOT)/,$(filter %.sv %.v,$(shell sed -e 's@//.*@@' $(SLR_FILE_LIST))))
-export SDC_FILE         = $(SLR_ROOT)/syn/slr_top.sdc
+export VERILOG_FILES       = $(addprefix $(SLR_ROOT)/,$(filter %.sv %.v,$(shell sed -e 's@//.*@@' $(SLR_FILE_LIST))))
+export SDC_FILE            = $(SLR_ROOT)/syn/slr_top.sdc
+
+# The layout starts from the netlist of the project's own synthesis step, not
+# from the flow's synthesis.
+export SYNTH_NETLIST_FILES = $(SLR_NETLIST)
 
 # ------------------------------------------------------------------------------
 # Corners
 # ------------------------------------------------------------------------------
-export CORNER           = WC
-export CORNERS          = WC BC
-export WC_LIB_FILES     = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export CORNER              = WC
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # ------------------------------------------------------------------------------
 # Macros
 # ------------------------------------------------------------------------------
 # Tables use fakeram_256x64. The accumulator uses fakeram7_256x256 in the large
 # build and fakeram7_128x64 in the small build.
-export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeram_256x64.lef \
-                          $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
-                          $(PLATFORM_DIR)/lef/fakeram7_128x64.lef
-export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x64.lib \
-                          $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
-                          $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib
+export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeram_256x64.lef \
+                             $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+                             $(PLATFORM_DIR)/lef/fakeram7_128x64.lef
+export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x64.lib \
+                             $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
+                             $(PLATFORM_DIR)/lib/NLDM/fakeram7_128x64.lib
 
-export MACRO_PLACE_HALO = 2 2
-export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO    = 2 2
+export GDS_ALLOW_EMPTY     = fake.*
 
 # ------------------------------------------------------------------------------
 # Floorplan
 # ------------------------------------------------------------------------------
-export CORE_UTILIZATION ?= 40
+export CORE_UTILIZATION   ?= 40
+
+# ------------------------------------------------------------------------------
+# Timing
+# ------------------------------------------------------------------------------
+# Recovery and removal checks are off until placement ends, because the
+# synchronized reset drives every register and is buffered only by the
+# design repair after global placement.
+SLR_DATA_ONLY_TIMING                = $(SLR_ROOT)/syn/data_only_timing.tcl
+export PRE_FLOORPLAN_TCL            = $(SLR_DATA_ONLY_TIMING)
+export PRE_MACRO_PLACE_TCL          = $(SLR_DATA_ONLY_TIMING)
+export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(SLR_DATA_ONLY_TIMING)
+export PRE_IO_PLACEMENT_TCL         = $(SLR_DATA_ONLY_TIMING)
+export PRE_GLOBAL_PLACE_TCL         = $(SLR_DATA_ONLY_TIMING)
+
+# Hold is repaired to 20 ps of slack at both corners (ps, the unit of the
+# cell libraries).
+export HOLD_SLACK_MARGIN            = 20
+
+# Worst paths and slack of each corner for the sign-off check
+export POST_FINAL_REPORT_TCL        = $(SLR_ROOT)/syn/signoff_report.tcl

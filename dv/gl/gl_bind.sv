@@ -1,0 +1,18 @@
+// ============================================================================
+// gl_bind.sv
+// Gate-level checker bound into the netlist top
+// ============================================================================
+
+bind slr_top gl_known_chk u_gl_known_chk (
+  .clk           (clk),
+  .rst_n         (rst_n),
+  .s_axil_awready(s_axil_awready),
+  .s_axil_wready (s_axil_wready),
+  .s_axil_arready(s_axil_arready),
+  .s_axil_bvalid (s_axil_bvalid),
+  .s_axil_rvalid (s_axil_rvalid),
+  .s_nav_tready  (s_nav_tready),
+  .m_rec_tvalid  (m_rec_tvalid),
+  .m_rec_tlast   (m_rec_tlast),
+  .shot_seq_valid(shot_seq_valid)
+);
