@@ -74,7 +74,68 @@ DR-14  Medium   The shallow flag compares the green return's  The width for the 
                 merged return from a resolved bottom.
 ====== ======== ============================================= ============================================= ==================================
 
-2 Budgets
+2 Findings on the Finished Block
+================================
+
+Findings DR-15 to DR-17 came from the accuracy sets and the edge cases run
+on the finished block. The surface and bottom changes that fixed them were
+then reviewed in the same way, by a reviewer who had no part in them,
+working cases through the interface specification alone. That review gave
+DR-18 to DR-24. Where a finding has no fix, the known-issue list of the
+README carries it. The findings are given in the following table.
+
+====== ======== ============================================= ============================================= ========================================
+Id     Severity Failing case                                  Fix                                           Covered by
+====== ======== ============================================= ============================================= ========================================
+DR-15  High     Green lane alone (NIR disabled or empty) in   The green fraction subtracts 5/16 of the      ``accuracy_green_*``,
+                turbid water. The volume backscatter under    level eight bins after the maximum from the   ``set_surface_green_*`` (``make
+                the surface return adds a rising step, and    parabola's numerator, and the green lane      accuracy``)
+                the filtered maximum and its parabola move up offset absorbs the share of a lone pulse
+                to 0.9 sample late.                           (section 5.4).
+DR-16  High     A bottom whose peak lies past the gate's last BOT_EDGE is set when the fit reads a filter   ``bot_edge_*``, ``bottom_gate_end_*``,
+                sample. The filter reads zeros past the gate, output whose input leaves the gate (m <= 11   ``set_bottom_gate_end_*`` (``make
+                so the bottom is reported up to 3.6 samples   or m >= S - 13). The bottom is still reported accuracy``), ``bottom_*`` unit testbench
+                early with no flag, a false bottom.           (section 5.5).
+DR-17  Medium   A surface within 12 bins of either end of the SURF_EDGE is set when any bin that the lane's ``surf_edge_*``
+                gate is fitted from filter outputs that read  fit reads has filter input outside the gate
+                zeros outside it, with SURF_EDGE clear.       (section 5.4).
+DR-18  High     Clipped green surface of a wide pulse (sigma  None. A plain fit for clipped green surfaces  ``accuracy_green_*`` (clipped shots)
+                3, peak three times the clip level) with a    was built and measured. With the test
+                faint bottom and no NIR surface. The flat top template it read the clipped shots of the
+                makes the denominator small while the tail    green accuracy cases 0.34 sample late (RMS
+                level is large, so the corrected fraction     0.35, against 0.06 with the correction), so
+                reaches -255 and the surface is up to one bin the correction stays. Listed as a known issue
+                early, which lengthens the water path.        for wide pulses.
+DR-19  High     Wide pulses. The green lane offset carries    None yet. A separate setting for the tail     ``set_bottom_*`` (``make accuracy``),
+                the tail correction of a lone pulse, and      share is needed. Listed as a known issue with bias +0.02 to +0.04 sample
+                section 5.5 adds it to the bottom's plain     the measured bias.
+                parabola too. The water path is long by 6/256
+                sample at the test template, and by 0.49
+                sample for a pulse of sigma 3.
+DR-20  Medium   The green offset depends on the sub-bin phase None. The case generators average 64 phases.  ``accuracy_green_*``,
+                of the calibration pulse (0.2 to 0.5 bin      Listed as a known issue.                      ``set_surface_green_*``
+                between phases for sigma 3 to 3.5), and a
+                phase-dependent error of up to 0.22 bin
+                remains.
+DR-21  Medium   A bottom or second return within eight bins   None. Listed as a known issue.                ``shallow_*``, ``set_bottom_shallow_*``
+                of the green maximum (water under about 0.6                                                 (SHALLOW flagged cases only)
+                m) enters the tail level and pulls the
+                surface early by up to 0.36 bin, with SHALLOW
+                clear for a faint bottom.
+DR-22  Medium   The tail level adds the noise of one bin. For None. Listed with the green figure of the 20  ``set_surface_green_*`` (``make
+                a lone pulse at 20 dB the green error grows   to 23 dB band.                                accuracy``)
+                from 0.146 to 0.166 sample (sigma 2) and from
+                0.185 to 0.252 (sigma 3).
+DR-23  Medium   The start lane's edge state is not flagged.   None. Listed as a known issue.                Not covered
+                With the NIR surface far behind the green
+                one, the start comes from a green surface
+                straddling the gate start, and the water path
+                is short by 0.58 sample with no flag set.
+DR-24  Low      The error table of section 9 still gave the   The row points to the rules of sections 5.4   Reading of section 9
+                old edge rule.                                and 5.5.
+====== ======== ============================================= ============================================= ========================================
+
+3 Budgets
 =========
 
 The reviewers recomputed and confirmed these budgets: 640 of the 768 cycles
