@@ -1,3 +1,7 @@
+# ==============================================================================
+# accum.sby : proof of no accumulator wrap
+# ==============================================================================
+
 # No accumulator wrap: no 20-bit accumulator sum leaves its range, with sequences of up to MAX_SHOTS shots
 [options]
 mode prove

@@ -1,3 +1,7 @@
+# ==============================================================================
+# capture.sby : capture unit proofs of order, latency and limits
+# ==============================================================================
+
 # One record per accepted trigger, latency bound and tracked gate limits at the capture unit: each accepted trigger leaves the shot queue once and in order, the end-of-gate pulse follows the last gate bus cycle by 2 cycles, gates keep GATE_SPACING, the bound delay lies within DELAY_MIN..DELAY_MAX
 [tasks]
 g00

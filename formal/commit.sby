@@ -1,3 +1,7 @@
+# ==============================================================================
+# commit.sby : proof of atomic shadow-register updates
+# ==============================================================================
+
 # Atomic shadow-register updates: the staged copy changes only at commit step 1 and the active copy only at step 2, each whole, and a shot takes one generation of placement settings
 [options]
 mode prove

@@ -1,3 +1,7 @@
+# ==============================================================================
+# record_slot.sby : proof of one record per gate in its slot
+# ==============================================================================
+
 # One record per accepted trigger and latency bound at the register unit: each end-of-gate pulse gives exactly one push or drop, of that shot, 125 cycles later
 [options]
 mode prove

@@ -5,6 +5,10 @@
 #ifndef SLR_REGS_H
 #define SLR_REGS_H
 
+/* Release of the block that this map describes */
+#define SLR_RELEASE_MAJOR                   1u
+#define SLR_RELEASE_MINOR                   0u
+
 /* Offsets are byte addresses on the AXI4-Lite port. Each field has a mask,
  * already shifted into place, and the shift of its lowest bit. */
 

@@ -1,6 +1,5 @@
 // ============================================================================
-// slr_div.sv
-// Pipelined restoring unsigned divider with saturation
+// slr_div.sv : pipelined restoring unsigned divider with saturation
 // ============================================================================
 
 module slr_div #(

@@ -1,6 +1,5 @@
 // ============================================================================
-// slr_fifo.sv
-// Show-ahead synchronous FIFO in flops
+// slr_fifo.sv : show-ahead synchronous FIFO in flops
 // ============================================================================
 
 module slr_fifo #(

@@ -1,6 +1,5 @@
 // ============================================================================
-// slr_gain.sv
-// Channel combination and range gain
+// slr_gain.sv : channel combination and range gain
 // ============================================================================
 
 module slr_gain

@@ -1,6 +1,5 @@
 // ============================================================================
-// slr_gain_noise.sv
-// Lane noise from channel noise sums
+// slr_gain_noise.sv : lane noise from channel noise sums
 // ============================================================================
 
 module slr_gain_noise

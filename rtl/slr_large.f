@@ -1,3 +1,7 @@
+// ==============================================================================
+// slr_large.f : sources of the large build
+// ==============================================================================
+
 rtl/build/slr_build_large.sv
 rtl/slr_pkg.sv
 rtl/slr_rst_sync.sv

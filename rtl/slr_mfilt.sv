@@ -1,6 +1,5 @@
 // ============================================================================
-// slr_mfilt.sv
-// Matched filter of the green and NIR lanes
+// slr_mfilt.sv : matched filter of the green and NIR lanes
 // ============================================================================
 
 module slr_mfilt

@@ -1,6 +1,5 @@
 // ============================================================================
-// slr_mfilt_lane.sv
-// Four-phase 24-tap filter of one lane
+// slr_mfilt_lane.sv : four-phase 24-tap filter of one lane
 // ============================================================================
 
 module slr_mfilt_lane

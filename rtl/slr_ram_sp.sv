@@ -1,6 +1,5 @@
 // ============================================================================
-// slr_ram_sp.sv
-// One-port RAM wrapper, flops or fakeram macros
+// slr_ram_sp.sv : one-port RAM wrapper, flops or fakeram macros
 // ============================================================================
 
 module slr_ram_sp #(

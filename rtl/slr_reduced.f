@@ -1,3 +1,7 @@
+// ==============================================================================
+// slr_reduced.f : sources of the reduced build for the proofs
+// ==============================================================================
+
 rtl/build/slr_build_reduced.sv
 rtl/slr_pkg.sv
 rtl/slr_rst_sync.sv

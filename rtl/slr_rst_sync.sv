@@ -1,6 +1,5 @@
 // ============================================================================
-// slr_rst_sync.sv
-// Reset synchronizer, asynchronous assert, synchronous release
+// slr_rst_sync.sv : reset synchronizer, asynchronous assert, synchronous release
 // ============================================================================
 
 module slr_rst_sync #(

@@ -1,3 +1,7 @@
+// ==============================================================================
+// slr_sim.f : simulation models of the memory macros
+// ==============================================================================
+
 rtl/macro/slr_fakeram_model.sv
 rtl/macro/fakeram_256x64.sv
 rtl/macro/fakeram_256x128.sv

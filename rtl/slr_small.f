@@ -1,3 +1,7 @@
+// ==============================================================================
+// slr_small.f : sources of the small build
+// ==============================================================================
+
 rtl/build/slr_build_small.sv
 rtl/slr_pkg.sv
 rtl/slr_rst_sync.sv

@@ -1,6 +1,5 @@
 // ============================================================================
-// slr_sqrt.sv
-// Pipelined integer square root, one root bit per stage
+// slr_sqrt.sv : pipelined integer square root, one root bit per stage
 // ============================================================================
 
 module slr_sqrt #(

@@ -1,6 +1,5 @@
 // ============================================================================
-// slr_table_rd.sv
-// Streaming reader of a double-buffered interpolated table
+// slr_table_rd.sv : streaming reader of a double-buffered interpolated table
 // ============================================================================
 
 module slr_table_rd #(

@@ -1,6 +1,5 @@
 // ============================================================================
-// gl_bind.sv
-// Gate-level checker bound into the netlist top
+// gl_bind.sv : gate-level checker bound into the netlist top
 // ============================================================================
 
 bind slr_top gl_known_chk u_gl_known_chk (

@@ -1,6 +1,5 @@
 // ============================================================================
-// gl_known_chk.sv
-// Control outputs known after reset at gate level
+// gl_known_chk.sv : control outputs known after reset at gate level
 // ============================================================================
 
 `include "tb_macros.svh"

@@ -1,6 +1,5 @@
 // ============================================================================
-// gl_tb.sv
-// Gate-level testbench of slr_top for one model case
+// gl_tb.sv : gate-level testbench of slr_top for one model case
 // ============================================================================
 
 `include "tb_macros.svh"

@@ -1,3 +1,7 @@
+// ==============================================================================
+// tb.f : top-level testbench sources
+// ==============================================================================
+
 +incdir+dv/tb
 dv/tb/tb_pkg.sv
 dv/tb/chk/tb_axil_chk.sv

@@ -1,6 +1,5 @@
 // ============================================================================
-// tb_accum_mon.sv
-// Summed gates at the accumulator output
+// tb_accum_mon.sv : summed gates at the accumulator output
 // ============================================================================
 
 `include "tb_macros.svh"

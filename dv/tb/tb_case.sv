@@ -1,6 +1,5 @@
 // ============================================================================
-// tb_case.sv
-// Drives one model case folder into the ports
+// tb_case.sv : drives one model case folder into the ports
 // ============================================================================
 
 `include "tb_macros.svh"

@@ -1,6 +1,5 @@
 // ============================================================================
-// tb_directed.sv
-// Directed tests with expected values from the specification
+// tb_directed.sv : directed tests with expected values from the specification
 // ============================================================================
 
 `include "tb_macros.svh"

@@ -1,6 +1,5 @@
 // ============================================================================
-// tb_macros.svh
-// Error reporting of the top-level testbench
+// tb_macros.svh : error reporting of the top-level testbench
 // ============================================================================
 
 `ifndef TB_MACROS_SVH

@@ -1,6 +1,5 @@
 // ============================================================================
-// tb_monitor.sv
-// Record scoreboard, record slots and shot sequence numbers
+// tb_monitor.sv : record scoreboard, record slots and shot sequence numbers
 // ============================================================================
 
 `include "tb_macros.svh"

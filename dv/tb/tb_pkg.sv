@@ -1,6 +1,5 @@
 // ============================================================================
-// tb_pkg.sv
-// Top-level testbench constants, register map and record layout
+// tb_pkg.sv : top-level testbench constants, register map and record layout
 // ============================================================================
 
 package tb_pkg;

@@ -1,6 +1,5 @@
 // ============================================================================
-// slr_div_chk.sv
-// Bound assertions for slr_div
+// slr_div_chk.sv : bound assertions for slr_div
 // ============================================================================
 
 // SYNCASYNCNET is waived, because Verilator reports the use of rst_n in

@@ -1,6 +1,5 @@
 // ============================================================================
-// slr_fifo_chk.sv
-// Bound assertions for slr_fifo
+// slr_fifo_chk.sv : bound assertions for slr_fifo
 // ============================================================================
 
 // SYNCASYNCNET is waived, because Verilator reports the use of rst_n in

@@ -1,6 +1,5 @@
 // ============================================================================
-// slr_gain_chk.sv
-// Bound assertions for slr_gain
+// slr_gain_chk.sv : bound assertions for slr_gain
 // ============================================================================
 
 // The assertions sample rst_n in disable iff, which Verilator reports against

@@ -1,6 +1,5 @@
 // ============================================================================
-// slr_mfilt_chk.sv
-// Bound assertions for slr_mfilt
+// slr_mfilt_chk.sv : bound assertions for slr_mfilt
 // ============================================================================
 
 // The assertions sample rst_n in disable iff, which Verilator reports against

@@ -1,6 +1,5 @@
 // ============================================================================
-// slr_ram_sp_chk.sv
-// Bound assertions for slr_ram_sp
+// slr_ram_sp_chk.sv : bound assertions for slr_ram_sp
 // ============================================================================
 
 module slr_ram_sp_chk #(

@@ -1,6 +1,5 @@
 // ============================================================================
-// slr_sqrt_chk.sv
-// Bound assertions for slr_sqrt
+// slr_sqrt_chk.sv : bound assertions for slr_sqrt
 // ============================================================================
 
 // SYNCASYNCNET is waived, because Verilator reports the use of rst_n in

@@ -1,6 +1,5 @@
 // ============================================================================
-// slr_table_rd_chk.sv
-// Bound assertions for slr_table_rd
+// slr_table_rd_chk.sv : bound assertions for slr_table_rd
 // ============================================================================
 
 // SYNCASYNCNET is waived, because Verilator reports the use of rst_n in

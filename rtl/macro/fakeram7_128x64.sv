@@ -1,6 +1,5 @@
 // ============================================================================
-// fakeram7_128x64.sv
-// Simulation model of the 128 x 64 fakeram macro
+// fakeram7_128x64.sv : simulation model of the 128 x 64 fakeram macro
 // ============================================================================
 
 module fakeram7_128x64 (

@@ -1,6 +1,5 @@
 // ============================================================================
-// fakeram7_256x256.sv
-// Simulation model of the 256 x 256 fakeram macro
+// fakeram7_256x256.sv : simulation model of the 256 x 256 fakeram macro
 // ============================================================================
 
 module fakeram7_256x256 (

@@ -1,6 +1,5 @@
 // ============================================================================
-// fakeram_256x128.sv
-// Simulation model of the 256 x 128 fakeram macro
+// fakeram_256x128.sv : simulation model of the 256 x 128 fakeram macro
 // ============================================================================
 
 module fakeram_256x128 (

@@ -1,6 +1,5 @@
 // ============================================================================
-// fakeram_256x64.sv
-// Simulation model of the 256 x 64 fakeram macro
+// fakeram_256x64.sv : simulation model of the 256 x 64 fakeram macro
 // ============================================================================
 
 module fakeram_256x64 (

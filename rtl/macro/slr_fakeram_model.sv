@@ -1,6 +1,5 @@
 // ============================================================================
-// slr_fakeram_model.sv
-// Behavioural core of the one-port fakeram models
+// slr_fakeram_model.sv : behavioural core of the one-port fakeram models
 // ============================================================================
 
 module slr_fakeram_model #(

@@ -1,6 +1,5 @@
 // ============================================================================
-// tb_axil_chk.sv
-// Register port rules of the AXI4-Lite slave
+// tb_axil_chk.sv : register port rules of the AXI4-Lite slave
 // ============================================================================
 
 `include "tb_macros.svh"

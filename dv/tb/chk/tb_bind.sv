@@ -1,6 +1,5 @@
 // ============================================================================
-// tb_bind.sv
-// Port checkers bound into the top level
+// tb_bind.sv : port checkers bound into the top level
 // ============================================================================
 
 bind slr_top tb_axil_chk u_tb_axil_chk (

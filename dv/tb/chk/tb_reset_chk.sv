@@ -1,6 +1,5 @@
 // ============================================================================
-// tb_reset_chk.sv
-// No port takes a transfer during the internal reset
+// tb_reset_chk.sv : no port takes a transfer during the internal reset
 // ============================================================================
 
 `include "tb_macros.svh"

@@ -1,6 +1,5 @@
 // ============================================================================
-// tb_stream_chk.sv
-// AXI4-Stream master rules
+// tb_stream_chk.sv : AXI4-Stream master rules
 // ============================================================================
 
 `include "tb_macros.svh"

@@ -1,6 +1,5 @@
 // ============================================================================
-// test_axil_protocol.svh
-// Register port handshakes, map, strobes, tables and commit
+// test_axil_protocol.svh : register port handshakes, map, strobes, tables and commit
 // ============================================================================
 
 task automatic test_axil_protocol();

@@ -1,6 +1,5 @@
 // ============================================================================
-// test_reset_ports.svh
-// Ports in reset, in the first cycle after it, and resets mid-transfer
+// test_reset_ports.svh : ports in reset, in the first cycle after it, and resets mid-transfer
 // ============================================================================
 
 task automatic test_reset_ports();

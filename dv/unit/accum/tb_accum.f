@@ -1,1 +1,5 @@
+// ==============================================================================
+// tb_accum.f : accumulator testbench sources
+// ==============================================================================
+
 dv/unit/accum/tb_accum.sv

@@ -1,3 +1,7 @@
+// ==============================================================================
+// tb_shared.f : shared module testbench sources
+// ==============================================================================
+
 rtl/slr_rst_sync.sv
 rtl/slr_fifo.sv
 rtl/slr_ram_sp.sv

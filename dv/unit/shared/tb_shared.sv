@@ -1,6 +1,5 @@
 // ============================================================================
-// tb_shared.sv
-// Unit tests of the shared modules
+// tb_shared.sv : unit tests of the shared modules
 // ============================================================================
 
 module tb_shared;

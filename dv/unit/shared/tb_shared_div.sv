@@ -1,6 +1,5 @@
 // ============================================================================
-// tb_shared_div.sv
-// Divider bench against integer division
+// tb_shared_div.sv : divider bench against integer division
 // ============================================================================
 
 // UNUSEDSIGNAL is waived, because task arguments are plain integers, wider

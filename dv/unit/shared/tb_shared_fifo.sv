@@ -1,6 +1,5 @@
 // ============================================================================
-// tb_shared_fifo.sv
-// FIFO bench against a queue
+// tb_shared_fifo.sv : FIFO bench against a queue
 // ============================================================================
 
 module tb_shared_fifo #(

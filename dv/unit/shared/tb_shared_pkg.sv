@@ -1,6 +1,5 @@
 // ============================================================================
-// tb_shared_pkg.sv
-// Helpers for the shared-module benches
+// tb_shared_pkg.sv : helpers for the shared-module benches
 // ============================================================================
 
 package tb_shared_pkg;

@@ -1,6 +1,5 @@
 // ============================================================================
-// tb_shared_ram.sv
-// RAM wrapper bench for one shape
+// tb_shared_ram.sv : RAM wrapper bench for one shape
 // ============================================================================
 
 // UNUSEDSIGNAL is waived, because task arguments are plain integers, wider

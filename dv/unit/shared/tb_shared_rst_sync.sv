@@ -1,6 +1,5 @@
 // ============================================================================
-// tb_shared_rst_sync.sv
-// Reset synchronizer bench
+// tb_shared_rst_sync.sv : reset synchronizer bench
 // ============================================================================
 
 module tb_shared_rst_sync #(

@@ -1,6 +1,5 @@
 // ============================================================================
-// tb_shared_sqrt.sv
-// Square root bench against a real-valued root
+// tb_shared_sqrt.sv : square root bench against a real-valued root
 // ============================================================================
 
 // UNUSEDSIGNAL is waived, because task arguments are plain integers, wider

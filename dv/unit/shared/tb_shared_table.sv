@@ -1,6 +1,5 @@
 // ============================================================================
-// tb_shared_table.sv
-// Table reader bench against an entry-level table model
+// tb_shared_table.sv : table reader bench against an entry-level table model
 // ============================================================================
 
 // UNUSEDSIGNAL is waived, because task arguments are plain integers, wider
