@@ -480,41 +480,42 @@ gate end.
 The testbench checks every record bit-exact against the model, as in every
 case, and dumps it. ``dv/model/depth_accuracy.py`` then computes, for every
 record with a bottom, the float64 depth and signed horizontal offset from the
-record's own WATER_PATH and the exact angle and group index before their
-quantization:
+record's own WATER_PATH in two ways: from the codes sent at the ports (the
+nav beat's BEAM_SINE and GROUP_INDEX), which measures the arithmetic alone,
+and from the exact angle and group index before their quantization:
 
     *P* = *W* / 256 × *c* / (2 × 1.536 GHz) / *n*, depth = *P* cos θ\
     :sub:`w`, offset = sign(σ) × *P* sin θ\ :sub:`w`, sin θ\ :sub:`w` = \|sin
     θ\| / *n*
 
-The DEPTH_MM and HORIZ_MM fields must lie within 2 mm of these. The worst
-error of each field is printed with its case, and the error against the true
-depth of the waveform is printed for information only, because it contains
-the range error of the detectors. A miss of the limit fails the target
-unless *case*\ ``_float64`` is listed in ``dv/tests/known_issues.txt``, and
-the target ends with ``N passed, N failed``. ``.ci/run`` runs it after
-``make test``. The results of ``make depth-accuracy`` are given in the
-following table.
+The DEPTH_MM and HORIZ_MM fields must lie within 2 mm of both. The worst
+error of each is printed with its case, and the error against the true depth
+of the waveform is printed for information only, because it contains the
+range error of the detectors. A miss from the codes sent always fails. A
+miss from the exact geometry fails unless *case*\ ``_float64`` is listed in
+``dv/tests/known_issues.txt``. The target ends with ``N passed, N failed``,
+and ``.ci/run`` runs it after ``make test``. The results of ``make
+depth-accuracy`` are given in the following table.
 
-============ ========= ============= ============= ===================== ==========
-Case         Records   Worst depth   Worst offset  Against true depth    Result
-             with a    error (mm)    error (mm)    (information, RMS)
-             bottom
-============ ========= ============= ============= ===================== ==========
-depth_large  172       +1.610        −2.098        17.5 mm               Known
-                                                                         issue
-depth_small  174       −1.474        −1.225        18.7 mm               Pass
-============ ========= ============= ============= ===================== ==========
+============ ========= ============= ============= ============= ================ ======
+Case         Records   Worst error,  Worst depth,  Worst offset, Against true     Result
+             with a    codes sent    exact (mm)    exact (mm)    depth (RMS,
+             bottom    (mm)                                      information)
+============ ========= ============= ============= ============= ================ ======
+depth_large  172       1.203         +1.906        −1.469        17.6 mm          Pass
+depth_small  174       1.127         −1.346        −1.276        19.0 mm          Pass
+============ ========= ============= ============= ============= ================ ======
 
-The worst offset of depth_large (57.4 m, 30 degrees, *n* = 1.34878) misses
-the limit. Of its error, 0.87 mm comes from rounding the group index to
-Q2.14 and 1.23 mm from the arithmetic of section 5.6 of the interface
-specification. The records without a bottom (20 and 18) are all shots in
-water under 1.3 m, flagged SHALLOW but for one in depth_large. They carry
-zero depth and offset and are not counted, so the measured depths start at
-1.4 m (large) and 1.3 m (small). The range unit's own
-testbench also measures the arithmetic alone over its vector set
-(``make range-accuracy``).
+The margin against the exact geometry is small. Of an earlier worst offset
+of depth_large (−2.098 mm at 57.4 m, 30 degrees, *n* = 1.34878, before the
+green lane offset moved the water paths), 0.87 mm came from rounding the
+group index to Q2.14 and 1.23 mm from the arithmetic of section 5.6 of the
+interface specification. The records without a bottom (20 and 18) are all
+shots in water under 1.3 m, flagged SHALLOW but for one in depth_large. They
+carry zero depth and offset and are not counted, so the measured depths
+start at 1.4 m (large) and 1.3 m (small). The range unit's own testbench
+also measures the arithmetic alone over its vector set (``make
+range-accuracy``).
 
 7 Formal Proofs
 ===============
@@ -652,7 +653,7 @@ table.
 ====== ======================== ====================== =====================================
 Row    Unit file                eqy job                Reason it is equivalent
 ====== ======================== ====================== =====================================
-M19    rtl/slr_surf_fit.sv      M19.eqy (518           The lane index is one bit wide, so
+M19    rtl/slr_surf_fit.sv      M19.eqy (632           The lane index is one bit wide, so
                                 partitions, 4 min)     NUM_LANES + 1 and NUM_LANES − 1 are
                                                        the same value
 M28    rtl/slr_range_snell.sv   M28.eqy (22            At a quotient equal to SIN_MAX both
@@ -679,9 +680,9 @@ run. The target ends with ``N passed, N failed``. The figures of
 ============== ===================== =======
 Measure        Result                Target
 ============== ===================== =======
-Runs           240 passed, 0 failed  All
-Lines          98.1% (2,677 / 2,728) 90%
-Branches       95.6% (1,163 / 1,216) 90%
+Runs           252 passed, 0 failed  All
+Lines          98.2% (2,785 / 2,836) 90%
+Branches       95.9% (1,202 / 1,254) 90%
 Cover points   18 of 18 hit          All
-Exclusions     6, 24 lines           Reasons
+Exclusions     7, 21 lines           Reasons
 ============== ===================== =======
