@@ -148,9 +148,10 @@ range-accuracy: cases
 	exit $$status
 
 # Depth and horizontal offset of the depth cases' records against float64 from
-# each record's own water path and the exact geometry. A case fails above 2 mm
-# unless CASE_float64 is listed in dv/tests/known_issues.txt. Old record dumps
-# are removed first so that a failed run cannot reuse them.
+# each record's own water path, with the codes sent at the ports and with the
+# exact geometry. A case fails above 2 mm, from the exact geometry only unless
+# CASE_float64 is listed in dv/tests/known_issues.txt. Old record dumps are
+# removed first so that a failed run cannot reuse them.
 DEPTH_CASES := depth_large depth_small
 
 .PHONY: depth-accuracy
