@@ -1,0 +1,6 @@
+// ==============================================================================
+// slr_spad_sim.f : simulation models and checkers of the SPAD builds
+// ==============================================================================
+
+rtl/macro/fakeregfile_128x64.sv
+rtl/chk/slr_fifo_chk.sv
