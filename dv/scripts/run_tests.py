@@ -25,9 +25,11 @@ SIMULATOR_CONFIG = ROOT / "tools" / "simulators.ini"
 SIM_DIR = ROOT / "build" / "sim"
 COVERAGE_DIR = ROOT / "build" / "cov"
 
-BUILDS = ("large", "small", "reduced", "none")
+BUILDS = ("large", "small", "reduced", "spad", "spad_reduced", "none")
 SIM_FILE_LIST = "rtl/slr_sim.f"
+SPAD_SIM_FILE_LIST = "rtl/slr_spad_sim.f"
 DEFAULT_DUT = "slr_top"
+SPAD_DEFAULT_DUT = "slr_spad_top"
 
 PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$", re.MULTILINE)
 FAIL_LINE = re.compile(r"^\s*TEST FAILED\b", re.MULTILINE)
@@ -51,6 +53,8 @@ class Bench:
     def file_lists(self):
         if self.build == "none":
             return [self.file_list]
+        if self.build.startswith("spad"):
+            return [f"rtl/slr_{self.build}.f", SPAD_SIM_FILE_LIST, self.file_list]
         return [f"rtl/slr_{self.build}.f", SIM_FILE_LIST, self.file_list]
 
     def work_dir(self, simulator):
@@ -109,7 +113,7 @@ def read_testlist(path):
             raise ListError(f"{where}: {top} of build {build} has two file lists, "
                             f"{lists_of_benches[(build, top)]} and {file_list}")
         plusargs = []
-        duts = [DEFAULT_DUT]
+        duts = [SPAD_DEFAULT_DUT if build.startswith("spad") else DEFAULT_DUT]
         smoke = False
         coverage = True
         for word in words[5:]:
