@@ -22,8 +22,11 @@ ROOT = Path(__file__).resolve().parents[2]
 TESTLIST = ROOT / "dv" / "tests" / "testlist.txt"
 KNOWN_ISSUES = ROOT / "dv" / "tests" / "known_issues.txt"
 SIMULATOR_CONFIG = ROOT / "tools" / "simulators.ini"
-SIM_DIR = ROOT / "build" / "sim"
-COVERAGE_DIR = ROOT / "build" / "cov"
+# SLR_BUILD moves the build folder within the repository, so that several
+# regressions can run side by side in one checkout.
+BUILD_DIR = ROOT / os.environ.get("SLR_BUILD", "build")
+SIM_DIR = BUILD_DIR / "sim"
+COVERAGE_DIR = BUILD_DIR / "cov"
 
 BUILDS = ("large", "small", "reduced", "spad", "spad_reduced", "none")
 SIM_FILE_LIST = "rtl/slr_sim.f"
