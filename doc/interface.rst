@@ -492,27 +492,47 @@ pulled inward. The bottom is therefore flagged BOT_EDGE when *m* ≤ 11 or
 
 The depth and the horizontal offset follow from the water path *W*, the beam
 sine σ of the shot's nav beat (signed Q1.15, section 7) and ``GROUP_INDEX``
-*n* (Q2.14). The in-water sine and cosine (Q1.15) are
+*n* (Q2.22). The in-water sine and cosine (Q1.18) are
 
-    sin\ :sub:`w` = min(32767, floor((32768 \|σ\| + n) / (2n)))
+    sin\ :sub:`w` = min(262143, floor((2^26 \|σ\| + n) / (2n)))
 
-    cos\ :sub:`w` = floor((isqrt(2^32 − 4 sin\ :sub:`w`\ ^2) + 1) / 2)
+    cos\ :sub:`w` = floor((isqrt(2^38 − 4 sin\ :sub:`w`\ ^2) + 1) / 2)
 
-both rounded to nearest, because truncating both loses up to 2.4 mm at 60 m.
-``isqrt`` is the integer square root (floor).
-
-and the path length in millimetres (Q.8) is *P* = floor(*W* × 1,598,893 /
-*n*), where 1,598,893 is round(2^14 × *c* / (2 × 1.536 GHz)) with *c* in
+both rounded to nearest. ``isqrt`` is the integer square root (floor). The
+path length in millimetres (Q.8) is *P* = floor(*W* × 409,316,608 / *n*),
+where 409,316,608 is 2^8 × round(2^14 × *c* / (2 × 1.536 GHz)) with *c* in
 millimetres per second. Then
 
-    depth_mm = min(65535, floor((P × cos\ :sub:`w` + 2^22) / 2^23))
+    depth_mm = min(65535, floor((P × cos\ :sub:`w` + 2^25) / 2^26))
 
-    horiz_mm = sign(σ) × min(32767, floor((P × sin\ :sub:`w` + 2^22) / 2^23))
+    horiz_mm = sign(σ) × min(32767, floor((P × sin\ :sub:`w` + 2^25) / 2^26))
 
 A record without a bottom has both fields 0. The slant range to the surface
 is carried in samples (SURF_RANGE, section 5.4), because the record has no
 room for a second copy in millimetres. One sample of two-way range in air is
 *c* / (2 × 1.536 GHz) = 97.589 mm.
+
+The depth and offset must lie within 2 mm of float64 computed from *W*, the
+exact incidence angle and the exact group index, over 0 to 30 degrees,
+*n* = 1.33 to 1.36 and depths to 60 m. The longest path of that range is
+64.7 m (60 m at 30 degrees, *n* = 1.33), where the terms of the error
+budget reach the bounds given in the following table.
+
+=============================================== =========== ===========
+Term                                            Depth (mm)  Offset (mm)
+=============================================== =========== ===========
+Rounding of the result to whole millimetres     0.50        0.50
+Beam sine rounded to Q1.15 (nav beat)           0.30        0.74
+Group index rounded to Q2.22                    0.01        0.01
+sin\ :sub:`w` rounded to Q1.18                  0.05        0.12
+cos\ :sub:`w` rounded to Q1.18                  0.12        −
+Path constant and *P* (Q.8)                     0.03        0.03
+Sum of the bounds                               1.01        1.40
+=============================================== =========== ===========
+
+The bounds do not meet at one point, so the worst errors measured by ``make
+range-accuracy`` lie below the sums. The beam sine keeps its 16 bits in the
+nav beat, because its share stays within the budget.
 
 5.7 Gate tracker
 ----------------
@@ -692,7 +712,7 @@ Offset          Name                Access Fields (default)
 0x18C           BOT_CONF_MIN        RW     [4:0] (0)
 0x190           SHALLOW_LIMIT       RW     [7:0] bins (3)
 0x194           DECAY_STEP          RW     [1:0] log2 bins per decay-table entry (0)
-0x198           GROUP_INDEX         RW     [15:0] Q2.14 (21955, that is 1.34)
+0x198           GROUP_INDEX         RW     [23:0] Q2.22 (5,620,480, that is 1.34)
 0x200 + 4t      COEF_GREEN[t]       RW     [11:0] signed, t = 0 to 23 (0)
 0x280 + 4t      COEF_NIR[t]         RW     [11:0] signed, t = 0 to 23 (0)
 0x300           CNT_TRIGGERS        RO     Accepted triggers

@@ -455,7 +455,7 @@ by ``make depth-accuracy``. ``dv/model/gen_depth.py`` writes depth_large and
 depth_small into ``build/cases``. Each runs 192 single-shot sequences in six
 segments. Every segment has its own group index, drawn from an equal slice of
 1.33 to 1.36 with the two ends of the range in the first and last segments,
-and written to GROUP_INDEX (rounded to Q2.14) by a commit while the block is
+and written to GROUP_INDEX (rounded to Q2.22) by a commit while the block is
 disabled. Every shot draws a true vertical depth, an incidence angle in air
 of 0 to 30 degrees with a random sign, and the bottom return at the two-way
 in-water slant path of that geometry. One shot in ten is at exactly 0 or
@@ -502,20 +502,33 @@ Case         Records   Worst error,  Worst depth,  Worst offset, Against true   
              with a    codes sent    exact (mm)    exact (mm)    depth (RMS,
              bottom    (mm)                                      information)
 ============ ========= ============= ============= ============= ================ ======
-depth_large  172       1.203         +1.906        −1.469        17.6 mm          Pass
-depth_small  174       1.127         −1.346        −1.276        19.0 mm          Pass
+depth_large  172       0.581         −0.630        +1.065        17.6 mm          Pass
+depth_small  174       0.542         +0.527        −0.606        19.0 mm          Pass
 ============ ========= ============= ============= ============= ================ ======
 
-The margin against the exact geometry is small. Of an earlier worst offset
-of depth_large (−2.098 mm at 57.4 m, 30 degrees, *n* = 1.34878, before the
-green lane offset moved the water paths), 0.87 mm came from rounding the
-group index to Q2.14 and 1.23 mm from the arithmetic of section 5.6 of the
-interface specification. The records without a bottom (20 and 18) are all
-shots in water under 1.3 m, flagged SHALLOW but for one in depth_large. They
-carry zero depth and offset and are not counted, so the measured depths
-start at 1.4 m (large) and 1.3 m (small). The range unit's own testbench
-also measures the arithmetic alone over its vector set (``make
-range-accuracy``).
+The records without a bottom (20 and 18) are all shots in water under
+1.3 m, flagged SHALLOW but for one in depth_large. They carry zero depth and
+offset and are not counted, so the measured depths start at 1.4 m (large)
+and 1.3 m (small).
+
+The range unit's own testbench sweeps the whole range with ``make
+range-accuracy``. ``dv/unit/range/range_reference.py`` writes 2,792 vectors
+into ``dv/tests/cases/range_vectors``: a grid of 16 incidence angles from 0
+to 30 degrees, 8 group indices from 1.33 to 1.36 and 14 depths from 0 to
+60 m, and 1,000 points drawn from a fixed seed over the same ranges. The
+grid holds values that no code holds exactly (for example 1.3371 and 17.31
+degrees). Each vector carries the codes sent (BEAM_SINE rounded to Q1.15,
+GROUP_INDEX rounded to Q2.22) and the float64 depth and offset from the
+exact angle and index, and the test fails when either field of any vector
+lies more than 2 mm from them. The results of ``make range-accuracy`` are
+given in the following table.
+
+=============== ========== ====================================================
+Field           Worst (mm) Vector
+=============== ========== ====================================================
+Depth           0.800      *W* = 226,121, σ = 15,131, *n* = 5,662,310 (60.0 m)
+Offset          1.244      *W* = 201,895, σ = 7,177, *n* = 5,660,699 (9.3 m)
+=============== ========== ====================================================
 
 7 Formal Proofs
 ===============

@@ -185,7 +185,7 @@
 #define SLR_DECAY_STEP_SHIFT                0u
 
 #define SLR_REG_GROUP_INDEX                 0x198u
-#define SLR_GROUP_INDEX_MASK                0x0000FFFFu
+#define SLR_GROUP_INDEX_MASK                0x00FFFFFFu
 #define SLR_GROUP_INDEX_SHIFT               0u
 
 /* Tap t from 0 to SLR_COEF_TAPS - 1, signed 12-bit values */

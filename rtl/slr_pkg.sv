@@ -84,7 +84,7 @@ package slr_pkg;
   localparam int unsigned BLANK_W          = 10;
   localparam int unsigned CONF_W           = 5;
   localparam int unsigned SINE_W           = 16;
-  localparam int unsigned INDEX_W          = 16;
+  localparam int unsigned INDEX_W          = 24;
   localparam int unsigned HOLD_W           = 8;
   localparam int unsigned WATER_PATH_W     = 18;
   localparam int unsigned MM_W             = 16;

@@ -96,7 +96,7 @@ module slr_range
   assign range_snell_index = capture_range_gate_end ? regs_range_settings.group_index
                                                     : gate_set_q.group_index;
 
-  logic [SNELL_QUOTIENT_W-1:0] snell_depth_quotient;
+  logic [CONSTANT_QUOTIENT_W-1:0] snell_depth_quotient;
   logic [           REM_W-1:0] snell_depth_remainder;
   logic [     WATER_SIN_W-1:0] snell_depth_sin;
   logic [     WATER_COS_W-1:0] snell_depth_cos;

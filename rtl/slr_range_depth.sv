@@ -14,7 +14,7 @@ module slr_range_depth
     input  bottom_result_t                        bottom_range_result,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic           [         INDEX_W-1:0] range_depth_index,
-    input  logic           [SNELL_QUOTIENT_W-1:0] snell_depth_quotient,
+    input  logic           [CONSTANT_QUOTIENT_W-1:0] snell_depth_quotient,
     input  logic           [           REM_W-1:0] snell_depth_remainder,
     input  logic           [     WATER_SIN_W-1:0] snell_depth_sin,
     input  logic           [     WATER_COS_W-1:0] snell_depth_cos,
@@ -26,8 +26,8 @@ module slr_range_depth
 
   // verilog_format: off
   localparam int unsigned WATER_SLICES     = (WATER_PATH_W + SLICE_W - 1) / SLICE_W;
-  localparam int unsigned QUOT_LOW_W       = REM_W;
-  localparam int unsigned QUOT_HIGH_W      = SNELL_QUOTIENT_W - QUOT_LOW_W;
+  localparam int unsigned QUOT_LOW_W       = 16;
+  localparam int unsigned QUOT_HIGH_W      = CONSTANT_QUOTIENT_W - QUOT_LOW_W;
   localparam int unsigned REM_LOW_W        = REM_W / 2;
   localparam int unsigned REM_HIGH_W       = REM_W - REM_LOW_W;
   localparam int unsigned REM_LOW_PROD_W   = SLICE_W + REM_LOW_W;
@@ -121,7 +121,7 @@ module slr_range_depth
         rem_high_s2[slice] <= rem_water[slice] * snell_depth_remainder[REM_W-1:REM_LOW_W];
         quot_prod_s2[slice] <= quot_water[slice] * snell_depth_quotient[QUOT_LOW_W-1:0];
         quot_high_s2[slice] <= high_water[slice]
-                               * snell_depth_quotient[SNELL_QUOTIENT_W-1:QUOT_LOW_W];
+                               * snell_depth_quotient[CONSTANT_QUOTIENT_W-1:QUOT_LOW_W];
       end
     end
   end
@@ -236,7 +236,8 @@ module slr_range_depth
   always_ff @(posedge clk) begin
     if (valid_s4) begin
       found_s5 <= found_s4;
-      depth_path_s5 <= (path_s4[PATH_W-1:DEPTH_PATH_W] != '0) ? '1
+      depth_path_s5 <= (path_s4[PATH_W-1:DEPTH_PATH_W] != '0)
+                       ? (DEPTH_SLICES * SLICE_W)'({DEPTH_PATH_W{1'b1}})
                        : (DEPTH_SLICES * SLICE_W)'(path_s4[DEPTH_PATH_W-1:0]);
       horiz_path_s5 <= (path_s4[PATH_W-1:HORIZ_PATH_W] != '0)
                        ? (HORIZ_SLICES * SLICE_W)'({HORIZ_PATH_W{1'b1}})

@@ -6,41 +6,38 @@ module slr_range_snell
   import slr_pkg::*;
   import slr_range_pkg::*;
 (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic                               capture_range_gate_end,
-    input  logic        [         INDEX_W-1:0] range_snell_index,
-    input  logic                               nav_snell_valid,
-    input  logic signed [          SINE_W-1:0] nav_snell_sine,
-    output logic        [SNELL_QUOTIENT_W-1:0] snell_depth_quotient,
-    output logic        [           REM_W-1:0] snell_depth_remainder,
-    output logic        [     WATER_SIN_W-1:0] snell_depth_sin,
-    output logic        [     WATER_COS_W-1:0] snell_depth_cos,
-    output logic                               snell_depth_negative
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  capture_range_gate_end,
+    input  logic        [            INDEX_W-1:0] range_snell_index,
+    input  logic                                  nav_snell_valid,
+    input  logic signed [             SINE_W-1:0] nav_snell_sine,
+    output logic        [CONSTANT_QUOTIENT_W-1:0] snell_depth_quotient,
+    output logic        [              REM_W-1:0] snell_depth_remainder,
+    output logic        [        WATER_SIN_W-1:0] snell_depth_sin,
+    output logic        [        WATER_COS_W-1:0] snell_depth_cos,
+    output logic                                  snell_depth_negative
 );
 
-  localparam logic KIND_INDEX = 1'b0;
-  localparam logic KIND_SINE = 1'b1;
-  localparam logic [SNELL_QUOTIENT_W-1:0] SIN_MAX = SNELL_QUOTIENT_W'((1 << WATER_SIN_W) - 1);
-  localparam logic [REM_W-1:0] PATH_SCALE_LOW = REM_W'(PATH_SCALE);
+  localparam int unsigned REM_SPLIT_W = REM_W / 2;
+  localparam logic [REM_W-1:0] PATH_CONSTANT_LOW = REM_W'(PATH_CONSTANT);
 
   // --------------------------------------------------------------------------
   // Sine dividend
   // --------------------------------------------------------------------------
 
-  // The rounded sine floor((2^15 s + n) / 2n) equals floor((2^14 s +
-  // floor(n/2)) / n) for every s and n, so the sine keeps the divisor n of
-  // the path constant. The dividend is registered to keep the magnitude and
-  // the add off the divider's overflow test.
-  logic [      SINE_MAG_W-1:0] sine_magnitude;
-  logic [SNELL_DIVIDEND_W-1:0] sine_dividend;
-  logic                        sine_issue_q;
-  logic [SNELL_DIVIDEND_W-1:0] sine_dividend_q;
+  // The rounded sine floor((2^26 s + n) / 2n) equals floor((2^25 s +
+  // floor(n/2)) / n) for every s and n. The dividend is registered to keep
+  // the magnitude and the add off the divider's overflow test.
+  logic [ SINE_MAG_W-1:0] sine_magnitude;
+  logic [SINE_DIVIDEND_W-1:0] sine_dividend;
+  logic                   sine_issue_q;
+  logic [SINE_DIVIDEND_W-1:0] sine_dividend_q;
 
   assign sine_magnitude = nav_snell_sine[SINE_W-1] ? SINE_MAG_W'(-nav_snell_sine)
                                                    : SINE_MAG_W'(nav_snell_sine);
-  assign sine_dividend = {sine_magnitude, INDEX_FRAC_W'(0)}
-                       + SNELL_DIVIDEND_W'(range_snell_index >> 1);
+  assign sine_dividend = {sine_magnitude, SINE_SHIFT'(0)}
+                       + SINE_DIVIDEND_W'(range_snell_index >> 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -58,69 +55,85 @@ module slr_range_snell
   end
 
   // --------------------------------------------------------------------------
-  // Divider issue
+  // Dividers
   // --------------------------------------------------------------------------
 
-  // The index constant issues in the end-of-gate cycle and the sine two
-  // cycles after the nav match ends, so the two never meet.
-  logic                        div_in_valid;
-  logic [SNELL_DIVIDEND_W-1:0] div_in_dividend;
-  logic                        div_in_tag;
-  logic                        div_out_valid;
-  logic [SNELL_QUOTIENT_W-1:0] div_out_quotient;
-  logic                        div_out_tag;
-
-  assign div_in_valid = capture_range_gate_end || sine_issue_q;
-  assign div_in_tag = sine_issue_q ? KIND_SINE : KIND_INDEX;
-  assign div_in_dividend = sine_issue_q ? sine_dividend_q : SNELL_DIVIDEND_W'(PATH_SCALE);
+  // The index constant issues in the end-of-gate cycle and the sine after
+  // the nav match. Each has its own divider, because the constant's quotient
+  // is too long for the sine to wait behind it.
+  logic                           constant_out_valid;
+  logic [CONSTANT_QUOTIENT_W-1:0] constant_out_quotient;
+  logic                           constant_out_tag;
+  logic                           sine_out_valid;
+  logic [    SINE_QUOTIENT_W-1:0] sine_out_quotient;
+  logic                           sine_out_tag;
 
   slr_div #(
-      .DIVIDEND_W(SNELL_DIVIDEND_W),
+      .DIVIDEND_W(PATH_CONSTANT_W),
       .DIVISOR_W (INDEX_W),
-      .QUOTIENT_W(SNELL_QUOTIENT_W),
+      .QUOTIENT_W(CONSTANT_QUOTIENT_W),
       .TAG_W     (1)
-  ) u_div (
+  ) u_constant_div (
       .clk         (clk),
       .rst_n       (rst_n),
-      .in_valid    (div_in_valid),
-      .in_dividend (div_in_dividend),
+      .in_valid    (capture_range_gate_end),
+      .in_dividend (PATH_CONSTANT_W'(PATH_CONSTANT)),
       .in_divisor  (range_snell_index),
-      .in_tag      (div_in_tag),
-      .out_valid   (div_out_valid),
-      .out_quotient(div_out_quotient),
-      .out_tag     (div_out_tag)
+      .in_tag      (1'b0),
+      .out_valid   (constant_out_valid),
+      .out_quotient(constant_out_quotient),
+      .out_tag     (constant_out_tag)
+  );
+
+  slr_div #(
+      .DIVIDEND_W(SINE_DIVIDEND_W),
+      .DIVISOR_W (INDEX_W),
+      .QUOTIENT_W(SINE_QUOTIENT_W),
+      .TAG_W     (1)
+  ) u_sine_div (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (sine_issue_q),
+      .in_dividend (sine_dividend_q),
+      .in_divisor  (range_snell_index),
+      .in_tag      (1'b0),
+      .out_valid   (sine_out_valid),
+      .out_quotient(sine_out_quotient),
+      .out_tag     (sine_out_tag)
   );
 
   // --------------------------------------------------------------------------
   // Path constants
   // --------------------------------------------------------------------------
 
-  // The remainder of PATH_SCALE / n lies below n, so its low bits are the
-  // low bits of PATH_SCALE less those of the product.
-  logic             index_out;
-  logic             remainder_valid_s1;
-  logic [REM_W-1:0] remainder_product_s1;
-
-  assign index_out = div_out_valid && (div_out_tag == KIND_INDEX);
+  // The remainder of PATH_CONSTANT / n lies below n, so its low bits are the
+  // low bits of PATH_CONSTANT less those of the product. The product is
+  // taken in two halves of the quotient over two stages.
+  logic                   remainder_valid_s1;
+  logic [REM_W-1:0]       product_low_s1;
+  logic [REM_SPLIT_W-1:0] product_high_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       remainder_valid_s1 <= 1'b0;
     end else begin
-      remainder_valid_s1 <= index_out;
+      remainder_valid_s1 <= constant_out_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (index_out) begin
-      snell_depth_quotient <= div_out_quotient;
-      remainder_product_s1 <= div_out_quotient[REM_W-1:0] * range_snell_index;
+    if (constant_out_valid) begin
+      snell_depth_quotient <= constant_out_quotient;
+      product_low_s1 <= REM_W'(constant_out_quotient[REM_SPLIT_W-1:0] * range_snell_index);
+      product_high_s1 <= REM_SPLIT_W'(constant_out_quotient[REM_W-1:REM_SPLIT_W]
+                                      * range_snell_index[REM_SPLIT_W-1:0]);
     end
   end
 
   always_ff @(posedge clk) begin
     if (remainder_valid_s1) begin
-      snell_depth_remainder <= PATH_SCALE_LOW - remainder_product_s1;
+      snell_depth_remainder <= PATH_CONSTANT_LOW - product_low_s1
+                             - {product_high_s1, REM_SPLIT_W'(0)};
     end
   end
 
@@ -128,7 +141,6 @@ module slr_range_snell
   // Sine and cosine
   // --------------------------------------------------------------------------
 
-  logic                     sine_out;
   logic                     sine_valid_s1;
   logic                     square_valid_s2;
   logic [  WATER_SIN_W-1:0] sin_s1;
@@ -138,22 +150,19 @@ module slr_range_snell
   logic [       ROOT_W-1:0] sqrt_out_root;
   logic                     sqrt_out_tag;
 
-  assign sine_out = div_out_valid && (div_out_tag == KIND_SINE);
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sine_valid_s1   <= 1'b0;
       square_valid_s2 <= 1'b0;
     end else begin
-      sine_valid_s1   <= sine_out;
+      sine_valid_s1   <= sine_out_valid;
       square_valid_s2 <= sine_valid_s1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (sine_out) begin
-      sin_s1 <= (div_out_quotient > SIN_MAX) ? WATER_SIN_W'(SIN_MAX)
-                                              : div_out_quotient[WATER_SIN_W-1:0];
+    if (sine_out_valid) begin
+      sin_s1 <= sine_out_quotient;
     end
   end
 
@@ -197,6 +206,6 @@ module slr_range_snell
   // --------------------------------------------------------------------------
 
   logic unused_outputs;
-  assign unused_outputs = &{1'b0, sqrt_out_tag};
+  assign unused_outputs = &{1'b0, constant_out_tag, sine_out_tag, sqrt_out_tag};
 
 endmodule

@@ -252,7 +252,7 @@ module slr_regs_map
     value.bot_width_min = WIDTH_W'(1);
     value.bot_width_max = WIDTH_W'(63);
     value.shallow_limit = 8'd3;
-    value.group_index   = INDEX_W'(21955);
+    value.group_index   = INDEX_W'(5_620_480);
     value.track_step    = DELAY_W'(64);
     value.track_hold    = HOLD_W'(8);
     return value;

@@ -178,7 +178,7 @@ def main():
     horiz = np.array([r.horiz for r in measured], dtype=np.float64)
 
     sine_sent = np.array([g.sine_code for g in geometry]) / 32768.0
-    index_sent = np.array([g.index_code for g in geometry]) / 16384.0
+    index_sent = np.array([g.index_code for g in geometry]) / float(1 << 22)
     sent_depth, sent_horiz = expected(water_path, sine_sent, index_sent)
     sent_error = np.maximum(np.abs(depth - sent_depth), np.abs(horiz - sent_horiz))
     worst_sent = int(np.argmax(sent_error))

@@ -1332,7 +1332,7 @@ def smooth_gain(seed):
 
 def water_depth_mm(water_path, sine, group_index):
     """Float64 depth of a fixed-point water path (section 5.6)."""
-    n = group_index / 16384
+    n = group_index / (1 << 22)
     path = water_path / 256 * SAMPLE_MM / n
     sin_water = abs(sine) / 32768 / n
     return path * math.sqrt(1.0 - sin_water ** 2), math.copysign(path * sin_water, sine)

@@ -1515,7 +1515,7 @@ def case_random(build, name, seed):
             regs.BOT_BLANK: lambda: int(rng.integers(8, 40)),
             regs.SHALLOW_LIMIT: lambda: int(rng.integers(1, 9)),
             regs.BOT_CONF_MIN: lambda: int(rng.integers(0, 9)),
-            regs.GROUP_INDEX: lambda: int(rng.integers(21000, 23000)),
+            regs.GROUP_INDEX: lambda: int(rng.integers(21000, 23000)) << 8,
         }
         keys = list(choices)
         picked = rng.choice(len(keys), size=int(rng.integers(1, 5)), replace=False)

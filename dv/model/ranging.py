@@ -56,10 +56,14 @@ TRACK_POSITION = "reported_position"
 # ------------------------------------------------------------------------------
 # Figures
 # ------------------------------------------------------------------------------
-PATH_FACTOR = 1598893
+PATH_FACTOR = 1598893 << 8
 DEPTH_LIMIT = 65535
 HORIZ_LIMIT = 32767
-SINE_LIMIT = 32767
+TRIG_FRACTION = 18
+SINE_LIMIT = (1 << TRIG_FRACTION) - 1
+INDEX_FRACTION = 22
+BEAM_FRACTION = 15
+ROUND_SHIFT = 8 + TRIG_FRACTION
 NAV_DEPTH = 16
 TAG_MASK = 0xFFFF
 TAG_EARLIER_LOW = 1
@@ -92,17 +96,19 @@ class Depth:
 
 
 def depth_detail(water_path, sine, group_index):
-    """Depth with its intermediate values. sine is signed Q1.15."""
+    """Depth with its intermediate values. sine is signed Q1.15, group_index Q2.22."""
     if group_index == 0:
         if not GROUP_INDEX_ZERO_ALLOWED:
             raise ValueError("GROUP_INDEX 0 has no defined depth")
         return Depth(0, 0, 0, 0, 0)
     # Both rounded to nearest (section 5.6)
-    sin_w = min(SINE_LIMIT, (32768 * abs(sine) + group_index) // (2 * group_index))
-    cos_w = (math.isqrt((1 << 32) - 4 * sin_w * sin_w) + 1) // 2
+    shift = TRIG_FRACTION + INDEX_FRACTION - BEAM_FRACTION
+    sin_w = min(SINE_LIMIT, ((abs(sine) << (shift + 1)) + group_index) // (2 * group_index))
+    cos_w = (math.isqrt((1 << (2 * TRIG_FRACTION + 2)) - 4 * sin_w * sin_w) + 1) // 2
     path = water_path * PATH_FACTOR // group_index
-    depth_mm = min(DEPTH_LIMIT, (path * cos_w + (1 << 22)) >> 23)
-    horiz = min(HORIZ_LIMIT, (path * sin_w + (1 << 22)) >> 23)
+    half = 1 << (ROUND_SHIFT - 1)
+    depth_mm = min(DEPTH_LIMIT, (path * cos_w + half) >> ROUND_SHIFT)
+    horiz = min(HORIZ_LIMIT, (path * sin_w + half) >> ROUND_SHIFT)
     if sine < 0:
         horiz = -horiz
     elif sine == 0:
@@ -111,7 +117,7 @@ def depth_detail(water_path, sine, group_index):
 
 
 def depth(water_path, sine, group_index):
-    """(depth_mm, horiz_mm) from W (Q10.8), sigma (Q1.15) and n (Q2.14)."""
+    """(depth_mm, horiz_mm) from W (Q10.8), sigma (Q1.15) and n (Q2.22)."""
     result = depth_detail(water_path, sine, group_index)
     return result.depth_mm, result.horiz_mm
 

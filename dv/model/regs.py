@@ -151,7 +151,7 @@ def setting_table(figures):
         (BOT_CONF_MIN, "BOT_CONF_MIN", 0x1F, 0),
         (SHALLOW_LIMIT, "SHALLOW_LIMIT", 0xFF, 3),
         (DECAY_STEP, "DECAY_STEP", 0x3, 0),
-        (GROUP_INDEX, "GROUP_INDEX", 0xFFFF, 21955),
+        (GROUP_INDEX, "GROUP_INDEX", 0xFFFFFF, 5620480),
     ]
     rows += [(COEF_GREEN + 4 * tap, f"COEF_GREEN[{tap}]", 0xFFF, 0) for tap in range(TAPS)]
     rows += [(COEF_NIR + 4 * tap, f"COEF_NIR[{tap}]", 0xFFF, 0) for tap in range(TAPS)]

@@ -489,61 +489,58 @@ def test_settings_from_copy():
 # Depth (section 5.6)
 # ------------------------------------------------------------------------------
 def test_depth_directed():
-    # W = 256, sigma = 0, n = 16384: sin_w = floor(16384 / 32768) = 0,
-    # cos_w = floor((isqrt(2^32) + 1) / 2) = floor(65537 / 2) = 32768,
-    # P = floor(256 * 1598893 / 16384) = floor(409316608 / 16384) = 24982,
-    # depth = floor((24982 * 32768 + 2^22) / 2^23) = floor(822804480 / 8388608) = 98.
-    assert ranging.depth(256, 0, 16384) == (98, 0)
-    detail = ranging.depth_detail(256, 0, 16384)
-    assert (detail.sin_w, detail.cos_w, detail.path) == (0, 32768, 24982)
+    # W = 256, sigma = 0, n = 2^22 (1.0): sin_w = 0,
+    # cos_w = floor((isqrt(2^38) + 1) / 2) = floor(524289 / 2) = 262144,
+    # P = floor(256 * 409316608 / 4194304) = floor(104785051648 / 4194304) = 24982,
+    # depth = floor((24982 * 262144 + 2^25) / 2^26) = floor(6582304768 / 67108864) = 98.
+    assert ranging.depth(256, 0, 1 << 22) == (98, 0)
+    detail = ranging.depth_detail(256, 0, 1 << 22)
+    assert (detail.sin_w, detail.cos_w, detail.path) == (0, 262144, 24982)
 
-    # W = 76800 (300 samples), sigma = 16384 (30 degrees), n = 21955:
-    # sin_w = floor((536870912 + 21955) / 43910) = floor(536892867 / 43910)
-    # = 12227 (43910 * 12227 = 536887570, remainder 5297); truncation gave 12226.
-    # cos_w: 4 * 12227^2 = 4 * 149499529 = 597998116,
-    # 2^32 - 597998116 = 3696969180, isqrt = 60802 (60802^2 = 3696883204,
-    # 60803^2 = 3697004809), cos_w = floor(60803 / 2) = 30401,
-    # P = floor(122794982400 / 21955) = 5593030 (remainder 8750),
-    # depth = floor((5593030 * 30401 + 4194304) / 8388608)
-    # = floor(170037899334 / 8388608) = 20270,
-    # horiz = floor((5593030 * 12227 + 4194304) / 8388608)
-    # = floor(68390172114 / 8388608) = 8152 (8388608 * 8152 = 68383932416).
-    detail = ranging.depth_detail(76800, 16384, 21955)
-    assert (detail.sin_w, detail.cos_w, detail.path) == (12227, 30401, 5593030)
-    assert ranging.depth(76800, 16384, 21955) == (20270, 8152)
-    assert ranging.depth(76800, -16384, 21955) == (20270, -8152)
+    # W = 76800 (300 samples), sigma = 16384 (30 degrees), n = 5620480 (1.34):
+    # sin_w = floor((2^40 + 5620480) / 11240960) = floor(1099517248256 / 11240960)
+    # = 97813 (remainder 5227776).
+    # cos_w: 4 * 97813^2 = 38269531876, 2^38 - 38269531876 = 236608375068,
+    # isqrt = 486424 (486424^2 = 236608307776, 486425^2 = 236609280625),
+    # cos_w = floor(486425 / 2) = 243212,
+    # P = floor(76800 * 409316608 / 5620480) = floor(31435515494400 / 5620480)
+    # = 5593030 (remainder 2240000),
+    # depth = floor((5593030 * 243212 + 2^25) / 2^26)
+    # = floor(1360325566792 / 67108864) = 20270,
+    # horiz = floor((5593030 * 97813 + 2^25) / 2^26)
+    # = floor(547104597822 / 67108864) = 8152.
+    detail = ranging.depth_detail(76800, 16384, 5620480)
+    assert (detail.sin_w, detail.cos_w, detail.path) == (97813, 243212, 5593030)
+    assert ranging.depth(76800, 16384, 5620480) == (20270, 8152)
+    assert ranging.depth(76800, -16384, 5620480) == (20270, -8152)
 
-    # sigma = -32768, n = 16384: sin_w = min(32767, floor((2^30 + 16384) / 32768))
-    # = min(32767, 32768) = 32767, 4 * 32767^2 = 4294705156,
-    # 2^32 - 4294705156 = 262140, isqrt = 511, cos_w = floor(512 / 2) = 256
-    # (the floor of the old rule gave 255). W = 256: depth =
-    # floor((24982 * 256 + 4194304) / 8388608) = floor(10589696 / 8388608) = 1,
-    # horiz = -floor((24982 * 32767 + 4194304) / 8388608)
-    # = -floor(822779498 / 8388608) = -98.
-    detail = ranging.depth_detail(256, -32768, 16384)
-    assert (detail.sin_w, detail.cos_w) == (32767, 256)
-    assert ranging.depth(256, -32768, 16384) == (1, -98)
+    # sigma = -32768, n = 2^22: sin_w = min(262143, floor((2^41 + 2^22) / 2^23))
+    # = min(262143, 262144) = 262143, 4 * 262143^2 = 274875809796,
+    # 2^38 - 274875809796 = 2097148, isqrt = 1448, cos_w = floor(1449 / 2) = 724.
+    # W = 256: depth = floor((24982 * 724 + 2^25) / 2^26) = floor(51641400 / 2^26) = 0,
+    # horiz = -floor((24982 * 262143 + 2^25) / 2^26) = -98.
+    detail = ranging.depth_detail(256, -32768, 1 << 22)
+    assert (detail.sin_w, detail.cos_w) == (262143, 724)
+    assert ranging.depth(256, -32768, 1 << 22) == (0, -98)
 
-    # Rounding half up of sin_w: n = 16384 gives sin_w = floor((2 |sigma| + 1) / 2),
-    # which is |sigma| for every sigma, so sigma = 1 gives 1. With n = 32768
-    # (2.0), sigma = 1 gives floor(65536 / 65536) = 1 and sigma = 3 gives
-    # floor((98304 + 32768) / 65536) = 2 (1.5 rounded up).
-    assert ranging.depth_detail(256, 1, 16384).sin_w == 1
-    assert ranging.depth_detail(256, 1, 32768).sin_w == 1
-    assert ranging.depth_detail(256, 3, 32768).sin_w == 2
-    # cos_w rounded: sin_w = 16384 (sigma 16384, n 16384): 4 * 16384^2 = 2^30,
-    # isqrt(3221225472) = 56755 (56755^2 = 3221130025, 56756^2 = 3221243536),
-    # cos_w = floor(56756 / 2) = 28378; sqrt(2^30 - 2^28) = 28377.93.
-    assert ranging.depth_detail(256, 16384, 16384).cos_w == 28378
+    # Rounding of sin_w: n = 2^22 gives sin_w = 8 |sigma|. With n = 3 * 2^21
+    # (1.5), sigma = 1 gives floor((2^26 + 6291456) / 12582912) = 5 (5.33) and
+    # sigma = 2 gives floor((2^27 + 6291456) / 12582912) = 11 (10.67 rounded up).
+    assert ranging.depth_detail(256, 1, 1 << 22).sin_w == 8
+    assert ranging.depth_detail(256, 1, 3 << 21).sin_w == 5
+    assert ranging.depth_detail(256, 2, 3 << 21).sin_w == 11
+    # cos_w rounded: sin_w = 2^17 (sigma 16384, n 2^22): 4 sin_w^2 = 2^36,
+    # isqrt(2^38 - 2^36) = isqrt(206158430208) = 454046, cos_w = floor(454047 / 2)
+    # = 227023; sqrt(2^36 - 2^34) = 227023.36.
+    assert ranging.depth_detail(256, 16384, 1 << 22).cos_w == 227023
 
-    # W = 2^18 - 1, n = 16384: P = floor(419138607699 / 16384) = 25582190,
+    # W = 2^18 - 1, n = 2^22: P = floor(262143 * 409316608 / 4194304) = 25582190,
     # depth = floor(25582190 / 256 + 1/2) = 99930, held at 65535. sigma 32767
-    # gives sin_w = floor((2 * 32767 + 1) / 2) = 32767 and a horizontal offset
-    # of about 99927, held at 32767.
-    assert ranging.depth(262143, 0, 16384) == (65535, 0)
-    assert ranging.depth(262143, 32767, 16384)[1] == 32767
-    assert ranging.depth(262143, -32767, 16384)[1] == -32767
-    assert ranging.depth(0, 12345, 21955) == (0, 0)
+    # gives sin_w = 262136 and a horizontal offset of about 99927, held at 32767.
+    assert ranging.depth(262143, 0, 1 << 22) == (65535, 0)
+    assert ranging.depth(262143, 32767, 1 << 22)[1] == 32767
+    assert ranging.depth(262143, -32767, 1 << 22)[1] == -32767
+    assert ranging.depth(0, 12345, 5620480) == (0, 0)
 
     try:
         ranging.depth(256, 0, 0)
@@ -555,34 +552,44 @@ def test_depth_directed():
 
 def test_depth_float64():
     # Requirement: |fixed - float64| <= 2 mm over 0 to 30 degrees, n 1.33 to
-    # 1.36 and depth 0 to 60 m. The float64 depth takes the quantized W, sigma
-    # and n, so only the arithmetic of section 5.6 is measured. The horizontal
-    # offset has no figure of its own and is printed only.
+    # 1.36 and depth 0 to 60 m. The float64 depth and offset take the exact
+    # angle and index, which the port codes only approximate (sigma rounded to
+    # Q1.15, n to Q2.22), and the water path W as the record gives it. Both
+    # fields are held to the limit.
     sample_mm = 299792458000.0 / (2 * 1.536e9)
     worst = (0.0, None)
-    worst_horiz = 0.0
+    worst_horiz = (0.0, None)
     over = 0
     checked = 0
-    for angle in np.linspace(0.0, 30.0, 121):
-        sigma = min(32767, int(round(math.sin(math.radians(angle)) * 32768)))
-        for n_q in np.linspace(21791, 22282, 12).round().astype(int):
-            n_real = n_q / 16384
-            sin_water = sigma / 32768 / n_real
+    for angle in np.linspace(0.0, 30.0, 121) + 0.0371:
+        angle = min(float(angle), 30.0)
+        sin_air = math.sin(math.radians(angle))
+        sigma = min(32767, int(round(sin_air * 32768)))
+        for n_real in np.linspace(1.33, 1.36, 13) + 0.00071:
+            n_real = min(float(n_real), 1.36)
+            n_q = int(round(n_real * (1 << 22)))
+            sin_water = sin_air / n_real
             cos_water = math.sqrt(1.0 - sin_water ** 2)
             w_top = int(60000 / cos_water * n_real / sample_mm * 256)
             for w_q in np.linspace(0, w_top, 151).round().astype(int):
                 path = w_q / 256 * sample_mm / n_real
                 for sign in (1, -1):
-                    depth_mm, horiz_mm = ranging.depth(int(w_q), sign * sigma, int(n_q))
+                    depth_mm, horiz_mm = ranging.depth(int(w_q), sign * sigma, n_q)
                     error = abs(depth_mm - path * cos_water)
-                    worst_horiz = max(worst_horiz, abs(horiz_mm - sign * path * sin_water))
-                    over += error > 2.0
+                    horiz_error = abs(horiz_mm - sign * path * sin_water)
+                    over += (error > 2.0) + (horiz_error > 2.0)
                     checked += 1
+                    where = (round(angle, 4), round(n_real, 5), int(w_q))
                     if error > worst[0]:
-                        worst = (error, (round(float(angle), 2), int(n_q), int(w_q)))
-    print(f"  depth: {checked} points, {over} above 2 mm, worst {worst[0]:.3f} mm at"
-          f" (degrees, n, W) = {worst[1]}; horizontal worst {worst_horiz:.3f} mm")
+                        worst = (error, where)
+                    if horiz_error > worst_horiz[0]:
+                        worst_horiz = (horiz_error, where)
+    print(f"  {checked} points, {over} fields above 2 mm, worst depth {worst[0]:.3f} mm at"
+          f" (degrees, n, W) = {worst[1]}, worst offset {worst_horiz[0]:.3f} mm at"
+          f" {worst_horiz[1]}")
     assert worst[0] <= 2.0, f"depth error {worst[0]:.3f} mm above 2 mm at {worst[1]}"
+    assert worst_horiz[0] <= 2.0, (f"offset error {worst_horiz[0]:.3f} mm above 2 mm at"
+                                   f" {worst_horiz[1]}")
 
 
 # ------------------------------------------------------------------------------
@@ -751,10 +758,10 @@ def test_tracker():
 # Bottom to depth
 # ------------------------------------------------------------------------------
 def test_bottom_to_depth():
-    # The DR-9 gate gives water_path 12998. With sigma 0 and n 16384:
-    # P = floor(12998 * 1598893 / 16384) = floor(20782411214 / 16384) = 1268457,
-    # depth = floor((1268457 * 32768 + 2^22) / 2^23) = floor(1268457 / 256 + 1/2) = 4955.
-    assert ranging.depth(12998, 0, 16384) == (4955, 0)
+    # The DR-9 gate gives water_path 12998. With sigma 0 and n 2^22:
+    # P = floor(12998 * 409316608 / 4194304) = floor(5320297270784 / 4194304) = 1268457,
+    # depth = floor((1268457 * 262144 + 2^25) / 2^26) = floor(1268457 / 256 + 1/2) = 4955.
+    assert ranging.depth(12998, 0, 1 << 22) == (4955, 0)
 
 
 # Failing checks that stay in, with the reason. A listed check that passes is

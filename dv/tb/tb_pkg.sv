@@ -200,7 +200,7 @@ package tb_pkg;
     table_out.push_back(make_register(REG_BOT_CONF_MIN, "BOT_CONF_MIN", 32'h1F, 32'd0));
     table_out.push_back(make_register(REG_SHALLOW_LIMIT, "SHALLOW_LIMIT", 32'hFF, 32'd3));
     table_out.push_back(make_register(REG_DECAY_STEP, "DECAY_STEP", 32'h3, 32'd0));
-    table_out.push_back(make_register(REG_GROUP_INDEX, "GROUP_INDEX", 32'hFFFF, 32'd21955));
+    table_out.push_back(make_register(REG_GROUP_INDEX, "GROUP_INDEX", 32'hFF_FFFF, 32'd5_620_480));
     for (int t = 0; t < TAPS; t++) begin
       table_out.push_back(make_register(REG_COEF_GREEN + 13'(4 * t),
                                         $sformatf("COEF_GREEN[%0d]", t), 32'hFFF, 32'd0));

@@ -5,9 +5,11 @@
 """Writes range unit input vectors with their float64 depth and offset.
 
 Each vector holds a water path W (Q10.8 samples), a beam sine sigma (Q1.15)
-and a group index n (Q2.14), all as integers, with the depth and horizontal
-offset in millimetres computed in float64 from exactly these values. The
-testbench drives the vectors and compares the fixed-point results.
+and a group index n (Q2.22), the codes that the unit receives, with the depth
+and horizontal offset in millimetres computed in float64 from W and from the
+exact incidence angle and group index that the codes were rounded from. The
+testbench drives the vectors and compares the fixed-point results, so the
+limit covers the rounding of the codes as well as the arithmetic.
 """
 
 import argparse
@@ -24,10 +26,15 @@ SAMPLE_RATE_HZ = 1.536e9
 MM_PER_SAMPLE = LIGHT_MM_PER_S / (2.0 * SAMPLE_RATE_HZ)
 
 WATER_PATH_MAX = (1 << 18) - 1
-SINE_MAX = 32_767
+SINE_ONE = 1 << 15
+SINE_MAX = SINE_ONE - 1
+INDEX_ONE = 1 << 22
 
-GRID_ANGLES_DEG = (0.0, 5.0, 10.0, 15.0, 20.0, 25.0, 30.0)
-GRID_INDICES = (1.33, 1.34, 1.35, 1.36)
+# The grid holds the round values and values between them that no code holds
+# exactly
+GRID_ANGLES_DEG = (0.0, 0.37, 2.5, 5.0, 7.77, 10.0, 12.5, 15.0, 17.31, 20.0, 22.5, 25.0,
+                   27.5, 28.88, 29.93, 30.0)
+GRID_INDICES = (1.33, 1.33017, 1.3371, 1.34, 1.34529, 1.35, 1.35583, 1.36)
 GRID_DEPTHS_M = (0.0, 0.001, 0.5, 1.0, 2.0, 5.0, 10.0, 20.0, 30.0, 40.0, 50.0, 55.0, 59.9, 60.0)
 
 ANGLE_MAX_DEG = 30.0
@@ -43,37 +50,36 @@ DEFAULT_OUTPUT = Path("dv/tests/cases/range_vectors/vectors.txt")
 # ------------------------------------------------------------------------------
 def sine_code(angle_deg, sign):
     """Beam sine of an incidence angle as signed Q1.15."""
-    code = int(np.rint(np.sin(np.radians(angle_deg)) * 32768.0))
+    code = int(np.rint(np.sin(np.radians(angle_deg)) * SINE_ONE))
     return sign * min(code, SINE_MAX)
 
 
 def index_code(index):
-    """Group index as Q2.14."""
-    return int(np.rint(index * 16384.0))
+    """Group index as Q2.22."""
+    return int(np.rint(index * INDEX_ONE))
 
 
-def geometry(sine, index):
+def geometry(angle_deg, index):
     """In-water sine and cosine and millimetres per water-path unit."""
-    group_index = np.float64(index) / 16384.0
-    sin_air = np.float64(sine) / 32768.0
-    sin_water = sin_air / group_index
-    cos_water = np.cos(np.arcsin(sin_water))
-    mm_per_unit = MM_PER_SAMPLE / 256.0 / group_index
+    sin_water = np.sin(np.radians(np.float64(angle_deg))) / np.float64(index)
+    cos_water = np.sqrt(1.0 - sin_water * sin_water)
+    mm_per_unit = MM_PER_SAMPLE / 256.0 / np.float64(index)
     return sin_water, cos_water, mm_per_unit
 
 
-def water_for_depth(depth_mm, sine, index):
+def water_for_depth(depth_mm, angle_deg, index):
     """Largest water path whose depth does not exceed depth_mm."""
-    _, cos_water, mm_per_unit = geometry(sine, index)
+    _, cos_water, mm_per_unit = geometry(angle_deg, index)
     water = int(np.floor(depth_mm / (mm_per_unit * cos_water)))
     return max(0, min(water, WATER_PATH_MAX))
 
 
-def reference(water, sine, index):
-    """Float64 depth and horizontal offset in mm."""
-    sin_water, cos_water, mm_per_unit = geometry(sine, index)
+def reference(water, angle_deg, sign, index):
+    """Float64 depth and signed horizontal offset in mm."""
+    sin_water, cos_water, mm_per_unit = geometry(angle_deg, index)
     path_mm = np.float64(water) * mm_per_unit
-    return path_mm * cos_water, path_mm * sin_water
+    horiz = path_mm * sin_water if sine_code(angle_deg, sign) != 0 else 0.0
+    return path_mm * cos_water, sign * horiz
 
 
 # ------------------------------------------------------------------------------
@@ -84,9 +90,7 @@ def grid_vectors():
     for angle in GRID_ANGLES_DEG:
         for index in GRID_INDICES:
             for depth in GRID_DEPTHS_M:
-                sine = sine_code(angle, 1)
-                code = index_code(index)
-                vectors.append((water_for_depth(depth * 1000.0, sine, code), sine, code))
+                vectors.append((water_for_depth(depth * 1000.0, angle, index), angle, 1, index))
     return vectors
 
 
@@ -96,10 +100,9 @@ def random_vectors(count, seed):
     for _ in range(count):
         angle = generator.uniform(0.0, ANGLE_MAX_DEG)
         sign = 1 if generator.integers(0, 2) else -1
-        code = int(generator.integers(index_code(INDEX_LOW), index_code(INDEX_HIGH) + 1))
+        index = generator.uniform(INDEX_LOW, INDEX_HIGH)
         depth = generator.uniform(0.0, DEPTH_MAX_M)
-        sine = sine_code(angle, sign)
-        vectors.append((water_for_depth(depth * 1000.0, sine, code), sine, code))
+        vectors.append((water_for_depth(depth * 1000.0, angle, index), angle, sign, index))
     return vectors
 
 
@@ -107,10 +110,12 @@ def write_vectors(path, vectors, command):
     path.parent.mkdir(parents=True, exist_ok=True)
     with open(path, "w") as out:
         out.write(f"# Generated by dv/unit/range/range_reference.py ({command}), do not edit\n")
-        out.write("# water_path_q10_8 beam_sine_q1_15 group_index_q2_14 depth_mm horiz_mm\n")
-        for water, sine, code in vectors:
-            depth, horiz = reference(water, sine, code)
-            out.write(f"{water} {sine} {code} {depth:.6f} {horiz:.6f}\n")
+        out.write("# water_path_q10_8 beam_sine_q1_15 group_index_q2_22 depth_mm horiz_mm,"
+                  " float64 from the exact angle and index\n")
+        for water, angle, sign, index in vectors:
+            depth, horiz = reference(water, angle, sign, index)
+            out.write(f"{water} {sine_code(angle, sign)} {index_code(index)}"
+                      f" {depth:.6f} {horiz:.6f}\n")
 
 
 def main():

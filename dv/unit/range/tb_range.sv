@@ -26,8 +26,8 @@ module tb_range;
   // Cycles from the end of a flush to the next gate end, for the drain
   localparam longint SETTLE_CYCLES   = 20;
   localparam real    ERROR_LIMIT_MM  = 2.0;
-  localparam int     INDEX_133       = 21_791;
-  localparam int     INDEX_136       = 22_282;
+  localparam int     INDEX_133       = 5_578_424;
+  localparam int     INDEX_136       = 5_704_253;
   // verilog_format: on
 
   typedef struct {
@@ -474,7 +474,7 @@ module tb_range;
   bit                 beat_queued           [logic [SEQ_W-1:0]];
 
   // Settings for the next gate
-  int                 set_index = 21_955;
+  int                 set_index = 5_620_480;
   int                 set_target = 0;
   int                 set_step = 64;
   int                 set_hold = 8;
@@ -878,10 +878,10 @@ module tb_range;
   // Directed: extreme group index, path and sine
   // --------------------------------------------------------------------------
 
-  // Small indices drive the path past 2^32 and 2^38, where the depth and the
+  // Small indices drive the path past 2^33 and 2^41, where the depth and the
   // offset saturate for any cosine and any sine that is not 0
   task automatic directed_extreme();
-    int indices[10] = '{1, 2, 3, 7, 50, 97, 98, 200, 16_384, 65_535};
+    int indices[10] = '{1, 2, 3, 48, 49, 200, 12_494, 12_495, 4_194_304, 16_777_215};
     int sines[8] = '{0, 1, -1, 2, 128, -32_768, 32_767, 16_384};
     longint at;
     gate_t gate;
@@ -898,12 +898,12 @@ module tb_range;
       end
     end
 
-    // Paths just above 2^38 (n = 1) and 2^32 (n = 97), whose low bits alone
-    // would give small values
-    for (int i = 0; i < 4; i++) begin
-      int index_case[4] = '{1, 1, 1, 97};
-      int sine_case [4] = '{1, -1, 1, 0};
-      int water_case[4] = '{171_918, 171_918, 171_917, 260_566};
+    // Paths just above 2^41 (n = 1) and 2^33 (n = 12,000), whose low bits
+    // alone would give small values
+    for (int i = 0; i < 5; i++) begin
+      int index_case[5] = '{1, 1, 1, 12_000, 12_000};
+      int sine_case [5] = '{1, -1, 1, 0, 0};
+      int water_case[5] = '{5_373, 5_373, 5_372, 251_833, 251_832};
       set_index = index_case[i];
       at = next_gate_at(GATE_GAP_MIN);
       queue_beat(seq_next, sine_case[i], at - 60);
@@ -913,7 +913,7 @@ module tb_range;
       run_gate(at, gate);
       seq_next++;
     end
-    set_index = 21_955;
+    set_index = 5_620_480;
   endtask
 
   // --------------------------------------------------------------------------
@@ -1025,7 +1025,7 @@ module tb_range;
     gate_t  gate;
     for (int n = 0; n < count; n++) begin
       if (chance(10)) begin
-        set_index = chance(75) ? random_int(INDEX_133, INDEX_136) : random_int(1, 65_535);
+        set_index = chance(75) ? random_int(INDEX_133, INDEX_136) : random_int(1, 16_777_215);
       end
       if (chance(10)) begin
         set_target = random_int(0, (1 << POS_W) - 1);

@@ -9,8 +9,11 @@ package tb_range_pkg;
   // --------------------------------------------------------------------------
 
   // verilog_format: off
-  localparam longint PATH_SCALE   = 1_598_893;
-  localparam longint SIN_LIMIT    = 32_767;
+  localparam longint PATH_SCALE   = 1_598_893 << 8;
+  localparam int     TRIG_FRAC    = 18;
+  localparam int     SINE_SHIFT   = 25;
+  localparam int     ROUND_SHIFT  = 8 + TRIG_FRAC;
+  localparam longint SIN_LIMIT    = (longint'(1) << TRIG_FRAC) - 1;
   localparam longint DEPTH_LIMIT  = 65_535;
   localparam longint HORIZ_LIMIT  = 32_767;
   localparam longint DELAY_LIMIT  = 65_535;
@@ -49,28 +52,30 @@ package tb_range_pkg;
   endfunction
 
   // Depth and horizontal offset in mm from the water path (Q10.8), the beam
-  // sine (Q1.15) and the group index (Q2.14)
+  // sine (Q1.15) and the group index (Q2.22). The products reach 67 bits, so
+  // they are formed at 128 bits.
   function automatic void range_model(input longint water, input int sine, input int index,
                                       input bit found, output int depth, output int horiz);
     longint magnitude;
     longint sin_water;
     longint cos_water;
     longint path;
-    longint depth_value;
-    longint horiz_value;
+    logic [127:0] depth_value;
+    logic [127:0] horiz_value;
+    logic [127:0] half;
 
     magnitude = (sine < 0) ? -longint'(sine) : longint'(sine);
-    sin_water = (32_768 * magnitude + longint'(index)) / (2 * longint'(index));
+    sin_water = ((magnitude << (SINE_SHIFT + 1)) + longint'(index)) / (2 * longint'(index));
     if (sin_water > SIN_LIMIT) sin_water = SIN_LIMIT;
-    cos_water = (isqrt((longint'(1) << 32) - 4 * sin_water * sin_water) + 1) / 2;
+    cos_water = (isqrt((longint'(1) << (2 * TRIG_FRAC + 2)) - 4 * sin_water * sin_water) + 1) / 2;
     path = water * PATH_SCALE / index;
-    depth_value = (path * cos_water + (longint'(1) << 22)) >>> 23;
-    horiz_value = (path * sin_water + (longint'(1) << 22)) >>> 23;
-    if (depth_value > DEPTH_LIMIT) depth_value = DEPTH_LIMIT;
-    if (horiz_value > HORIZ_LIMIT) horiz_value = HORIZ_LIMIT;
-    if (sine < 0) horiz_value = -horiz_value;
+    half = 128'(1) << (ROUND_SHIFT - 1);
+    depth_value = (128'(path) * 128'(cos_water) + half) >> ROUND_SHIFT;
+    horiz_value = (128'(path) * 128'(sin_water) + half) >> ROUND_SHIFT;
+    if (depth_value > 128'(DEPTH_LIMIT)) depth_value = 128'(DEPTH_LIMIT);
+    if (horiz_value > 128'(HORIZ_LIMIT)) horiz_value = 128'(HORIZ_LIMIT);
     depth = found ? int'(depth_value) : 0;
-    horiz = found ? int'(horiz_value) : 0;
+    horiz = found ? ((sine < 0) ? -int'(horiz_value) : int'(horiz_value)) : 0;
   endfunction
 
   // Tag distance of the shot from the beat, modulo 2^16
