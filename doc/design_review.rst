@@ -126,10 +126,10 @@ DR-22  Medium   The tail level adds the noise of one bin. For None. Listed with 
                 a lone pulse at 20 dB the green error grows   to 23 dB band.                                accuracy``)
                 from 0.146 to 0.166 sample (sigma 2) and from
                 0.185 to 0.252 (sigma 3).
-DR-23  Medium   The start lane's edge state is not flagged.   None. Listed as a known issue.                Not covered
-                With the NIR surface far behind the green
-                one, the start comes from a green surface
-                straddling the gate start, and the water path
+DR-23  Medium   The start lane's edge state is not flagged.   Flag bit 15, START_EDGE, is set when the      ``start_edge_*``, ``bottom_*`` unit
+                With the NIR surface far behind the green     search starts from a green surface at the     testbench
+                one, the start comes from a green surface     edge while the NIR surface is reported
+                straddling the gate start, and the water path (sections 5.5 and 6.2).
                 is short by 0.58 sample with no flag set.
 DR-24  Low      The error table of section 9 still gave the   The row points to the rules of sections 5.4   Reading of section 9
                 old edge rule.                                and 5.5.

@@ -486,6 +486,13 @@ ends part of that support is the zero outside the gate, so a return
 straddling the edge is filtered against zeros and its fitted position is
 pulled inward. The bottom is therefore flagged BOT_EDGE when *m* ≤ 11 or
 *m* ≥ S − 13. It is still reported, with the position fitted as above.
+A start lane other than the reported lane has no SURF_EDGE of its own. When
+the start lane is the green lane, its surface is at the edge (section 5.4)
+and the NIR surface is reported, the record is flagged START_EDGE, because
+the start position and so the water path carry the error of a fit that
+reads outside the gate. Like SHALLOW, the flag describes the start and is
+set with or without a bottom.
+
 
 5.6 Range and depth
 -------------------
@@ -608,7 +615,8 @@ Bit  Name              Set when
 12   SATURATED         An accumulator sum reached its limit
 13   LOST              LOST is not 0
 14   FINAL             *k* = *N* − 1: the record holds the sequence's sum
-15   (reserved)        0
+15   START_EDGE        The bottom search starts from the green surface, which is at the
+                       gate's edge, while the NIR surface is reported (section 5.5)
 ==== ================= =========================================================
 
 Flags 7 to 10 describe the shot of the record, that is the last shot for an
@@ -831,8 +839,8 @@ Gate too early                        Deferred by whole cycles                  
 Trigger edge missing on a channel     Shot proceeds                               TRIG_SKEW
 Sample valid low                      Sample replaced by 0                        SAMPLE_INVALID
 Clipped samples in the surface return Fit on the filtered plateau                 SURF_CLIPPED
-A fit that reads filter outputs whose Reported and flagged (sections 5.4 and 5.5)  SURF_EDGE, BOT_EDGE
-input leaves the gate
+A fit that reads filter outputs whose Reported and flagged (sections 5.4 and 5.5)  SURF_EDGE, BOT_EDGE,
+input leaves the gate                                                             START_EDGE
 Merged surface and bottom             Bottom marked merged                        SHALLOW
 No nav beat with the shot's tag       Latest beam sine used                       NAV_STALE
 Accumulator sum at its limit          Sum held                                    SATURATED

@@ -100,6 +100,7 @@ module slr_bottom
   entry_t      [LIST_ENTRIES-1:0]                  list_select_entry;
   logic                                            list_select_done;
   logic        [   NUM_LANES-1:0][      POS_W-1:0] surf_pos;
+  logic        [   NUM_LANES-1:0]                  surf_edge;
 
   // --------------------------------------------------------------------------
   // Gate settings
@@ -295,7 +296,8 @@ module slr_bottom
 
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      surf_pos[lane] = surf_bottom_result.lane[lane].pos;
+      surf_pos[lane]  = surf_bottom_result.lane[lane].pos;
+      surf_edge[lane] = surf_bottom_result.lane[lane].edge_hit;
     end
   end
 
@@ -307,6 +309,8 @@ module slr_bottom
       .start_select_lane        (start_lane),
       .surf_select_valid        (surf_bottom_valid),
       .surf_select_pos          (surf_pos),
+      .surf_select_edge         (surf_edge),
+      .surf_select_nir          (surf_bottom_result.use_nir),
       .cand_select_merged       (cand_select_merged),
       .list_select_valid        (list_select_valid),
       .list_select_entry        (list_select_entry),

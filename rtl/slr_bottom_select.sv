@@ -13,6 +13,8 @@ module slr_bottom_select
     input  logic           [  LANE_IDX_W-1:0]            start_select_lane,
     input  logic                                         surf_select_valid,
     input  logic           [   NUM_LANES-1:0][POS_W-1:0] surf_select_pos,
+    input  logic           [   NUM_LANES-1:0]            surf_select_edge,
+    input  logic                                         surf_select_nir,
     input  logic           [    MERGED_W-1:0]            cand_select_merged,
     input  logic           [LIST_ENTRIES-1:0]            list_select_valid,
     input  entry_t         [LIST_ENTRIES-1:0]            list_select_entry,
@@ -36,6 +38,8 @@ module slr_bottom_select
   } fit_tag_t;
 
   logic           [          POS_W-1:0] pos_start_q;
+  logic                                 start_edge_q;
+  logic           [     LANE_IDX_W-1:0] reported_lane;
 
   // Stage 1
   logic           [   LIST_ENTRIES-1:0] ok;
@@ -83,9 +87,14 @@ module slr_bottom_select
   // Start lane surface
   // --------------------------------------------------------------------------
 
+  // A start lane other than the reported one has no SURF_EDGE of its own, so
+  // its edge state is carried to the record separately
+  assign reported_lane = surf_select_nir ? LANE_IDX_W'(LANE_NIR) : LANE_IDX_W'(LANE_GREEN);
+
   always_ff @(posedge clk) begin
     if (surf_select_valid) begin
-      pos_start_q <= surf_select_pos[start_select_lane];
+      pos_start_q  <= surf_select_pos[start_select_lane];
+      start_edge_q <= surf_select_edge[start_select_lane] && (start_select_lane != reported_lane);
     end
   end
 
@@ -248,7 +257,7 @@ module slr_bottom_select
   // Result
   // --------------------------------------------------------------------------
 
-  // Fields of a gate without a bottom are 0, except the shallow flag
+  // Fields of a gate without a bottom are 0, except the flags of the start
   always_comb begin
     water_sum = signed'(WATER_SUM_W'(pos_s3)) - signed'(WATER_SUM_W'(pos_start_q));
     if (water_sum < 0) begin
@@ -261,6 +270,7 @@ module slr_bottom_select
 
     result         = '0;
     result.shallow = cand_select_merged > MERGED_W'(regs_select_shallow_limit);
+    result.start_edge = start_edge_q;
     if (found_s2) begin
       result.found      = 1'b1;
       result.edge_hit   = edge_s2;

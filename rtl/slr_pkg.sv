@@ -281,6 +281,7 @@ package slr_pkg;
     logic [FILT_W-1:0]       amp;
     logic [WIDTH_W-1:0]      width;
     logic [CONF_W-1:0]       conf;
+    logic                    start_edge;
     logic [WATER_PATH_W-1:0] water_path;
   } bottom_result_t;
 
@@ -335,6 +336,7 @@ package slr_pkg;
   // verilog_format: on
 
   // Field order is most significant first; bit positions are in the
+  localparam int unsigned FLAG_START_EDGE     = 15;
   // record layout table of the interface specification.
   typedef struct packed {
     logic signed [15:0] horiz_mm;

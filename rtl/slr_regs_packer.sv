@@ -195,11 +195,13 @@ module slr_regs_packer
   // Bottom fields
   // --------------------------------------------------------------------------
 
-  // SHALLOW describes the start of the search, so it stands without a bottom
+  // SHALLOW and START_EDGE describe the start of the search, so they stand
+  // without a bottom
   typedef struct packed {
     logic                    found;
     logic                    edge_hit;
     logic                    shallow;
+    logic                    start_edge;
     logic [WATER_PATH_W-1:0] water_path;
     logic [AMP_W-1:0]        amp;
     logic [WIDTH_W-1:0]      width;
@@ -212,6 +214,7 @@ module slr_regs_packer
   always_comb begin
     bottom_new         = '0;
     bottom_new.shallow = bottom_regs_result.shallow;
+    bottom_new.start_edge = bottom_regs_result.start_edge;
     if (bottom_regs_result.found) begin
       bottom_new.found = 1'b1;
       bottom_new.edge_hit = bottom_regs_result.edge_hit;
@@ -311,6 +314,7 @@ module slr_regs_packer
     record.flags[FLAG_SATURATED]      = acc_q.saturated;
     record.flags[FLAG_LOST]           = lost_q != '0;
     record.flags[FLAG_FINAL]          = acc_q.final_shot;
+    record.flags[FLAG_START_EDGE]     = bottom_q.start_edge;
   end
 
   // --------------------------------------------------------------------------

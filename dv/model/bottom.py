@@ -93,6 +93,7 @@ class LaneSurface:
     start: int = 0
     peak: int = 0
     position: int = 0
+    edge: bool = False
 
 
 @dataclass
@@ -129,6 +130,7 @@ class Bottom:
     merged: int = 0
     water_path: int = 0
     start_lane: str = None
+    start_edge: bool = False
     start: int = None
     start_amp: int = 0
     start_position: int = 0
@@ -245,6 +247,9 @@ def search(y, gain, noise, settings, decay, green, nir):
     if lane is None:
         return result
     result.start_lane = lane
+    # The start lane's surface has its own edge state when it is not the
+    # reported one, that is a green start under an NIR surface
+    result.start_edge = lane == LANE_GREEN and nir.found and green.edge
     result.start = start
     result.start_position = start_position
     amplitude = max(0, int(y[start]))

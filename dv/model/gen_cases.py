@@ -678,6 +678,48 @@ def case_surf_edge(build, name, seed):
 
 
 # ------------------------------------------------------------------------------
+# start_edge: a green start at the gate's edge under a reported NIR surface
+# ------------------------------------------------------------------------------
+def case_start_edge(build, name, seed):
+    scn = Scenario(name, build, 60000, seed)
+    values = profile(build)
+    start = setup(scn, values, gain_table(seed))
+    # (green surface bin, NIR bins after it, START_EDGE). The NIR return far
+    # behind the green one decides more than 16 bins later, so the start comes
+    # from the green surface while the NIR surface is reported.
+    plan = [
+        (5.5, 70.0, True),
+        (-1.0, 70.0, True),
+        (11.5, 60.0, True),
+        (12.5, 60.0, False),
+        (40.5, 70.0, False),
+        # NIR close behind: the start comes from NIR, whose surface is inner
+        (5.5, 10.0, False),
+    ]
+    for index, (surface, shift, _) in enumerate(plan):
+        wave = Wave(surface=surface, nir_shift=shift, bottom=120.0, bottom_amp=300.0)
+        scn.trigger(start + 1000 * index, wave)
+
+    def checks(result):
+        shots = result.shots
+        for index, (_, _, flagged) in enumerate(plan):
+            shot = shots[index]
+            where = f"seq {shot.seq}"
+            green = shot.lanes["green"]
+            require(shot.flags & FLAG["SURF_NIR"], f"{where}: NIR not reported")
+            require(not shot.flags & FLAG["SURF_EDGE"], f"{where}: NIR surface at the edge")
+            require(green.found, f"{where}: no green surface")
+            start_lane = "nir" if index == len(plan) - 1 else "green"
+            require(shot.bottom.start_lane == start_lane,
+                    f"{where}: start lane {shot.bottom.start_lane}")
+            require(bool(shot.flags & FLAG["START_EDGE"]) == flagged,
+                    f"{where}: START_EDGE {bool(shot.flags & FLAG['START_EDGE'])}")
+            require(green.edge == (index < 3 or index == 5), f"{where}: green edge {green.edge}")
+        require_one_record_per_trigger(result)
+    return complete(scn, checks)
+
+
+# ------------------------------------------------------------------------------
 # reset_mid: reset with records in the queue and shots in flight
 # ------------------------------------------------------------------------------
 def case_reset_mid(build, name, seed):
@@ -1820,6 +1862,7 @@ CASE_TABLE = {
     "tracker_n4": case_tracker_n4,
     "bot_edge": case_bot_edge,
     "surf_edge": case_surf_edge,
+    "start_edge": case_start_edge,
 }
 
 # Cases made for one build only

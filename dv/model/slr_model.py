@@ -59,7 +59,7 @@ NAV_FLUSH_MARGIN = 4
 FLAG_NAMES = [
     "NO_SURFACE", "SURF_NIR", "SURF_CLIPPED", "SURF_EDGE", "NO_BOTTOM",
     "BOT_EDGE", "SHALLOW", "T0_MISSING", "DEFERRED", "TRIG_SKEW",
-    "SAMPLE_INVALID", "NAV_STALE", "SATURATED", "LOST", "FINAL",
+    "SAMPLE_INVALID", "NAV_STALE", "SATURATED", "LOST", "FINAL", "START_EDGE",
 ]
 FLAG = {name: 1 << bit for bit, name in enumerate(FLAG_NAMES)}
 
@@ -707,6 +707,8 @@ class Model:
             flags |= FLAG["BOT_EDGE"]
         if result.shallow:
             flags |= FLAG["SHALLOW"]
+        if result.start_edge:
+            flags |= FLAG["START_EDGE"]
         if shot.nav.stale:
             flags |= FLAG["NAV_STALE"]
         return flags

@@ -220,6 +220,16 @@ def test_start_rule_cases():
     result = bottom.search(y, gain, 0, settings, zero_decay(), NONE, NONE)
     assert result.start is None and not result.found and not result.shallow
 
+    # START_EDGE: a green start whose surface is at the edge under an NIR
+    # surface. Neither a green start without NIR nor an NIR start sets it.
+    def start_edge(green, nir_surface):
+        return bottom.search(y, gain, NOISE, settings, zero_decay(), green, nir_surface).start_edge
+
+    assert start_edge(LaneSurface(True, start=70, peak=72, position=18432, edge=True), nir)
+    assert not start_edge(LaneSurface(True, start=70, peak=72, position=18432), nir)
+    assert not start_edge(LaneSurface(True, start=70, peak=72, position=18432, edge=True), NONE)
+    assert not start_edge(LaneSurface(True, start=80, peak=82, position=20992, edge=True), nir)
+
     # Offset shift, rounded down: floor((-129 + 128) / 256) = -1, floor(0 / 256) = 0.
     assert start(BottomSettings(offset_nir=-129), NONE, nir) == ("nir", 99)
     assert start(BottomSettings(offset_nir=-128), NONE, nir) == ("nir", 100)

@@ -274,6 +274,7 @@ package tb_pkg;
       14:      return "FINAL";
       default: return "reserved";
     endcase
+      15:      return "START_EDGE";
   endfunction
 
   function automatic string flag_text(logic [15:0] flags);

@@ -100,6 +100,7 @@ module tb_bottom;
   int           gate_noise;
   proc_set_t    gate_set;
   bit           gate_has            [NUM_LANES];
+  bit           gate_edge           [NUM_LANES];
   int           gate_bin            [NUM_LANES];
   int           gate_decision       [NUM_LANES];
   int           gate_pos            [NUM_LANES];
@@ -129,6 +130,7 @@ module tb_bottom;
   int           stat_no_start;
   int           stat_nir;
   int           stat_green;
+  int           stat_start_edge;
   int           stat_shallow;
   int           stat_overflow;
   int           stat_edge;
@@ -239,6 +241,8 @@ module tb_bottom;
       model_start_lane = -1;
       return result;
     end
+    result.start_edge = model_start_lane == LANE_GREEN && gate_has[LANE_NIR]
+                        && gate_edge[LANE_GREEN];
 
     // Residual and threshold
     amp = (gate_y[start] < 0) ? 0 : longint'(gate_y[start]);
@@ -442,6 +446,7 @@ module tb_bottom;
     end
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       gate_has[lane] = 1'b0;
+      gate_edge[lane] = $urandom_range(0, 1) == 0;
       gate_bin[lane] = 0;
       gate_decision[lane] = 0;
       gate_pos[lane] = rand_range(0, POS_HIGH);
@@ -611,6 +616,7 @@ module tb_bottom;
     if (model_start_lane < 0) stat_no_start++;
     if (model_start_lane == LANE_NIR) stat_nir++;
     if (model_start_lane == LANE_GREEN) stat_green++;
+    if (expected.start_edge) stat_start_edge++;
     if (model_candidates > KEPT) stat_overflow++;
 
     // Settings are in place a few cycles before the first beat
@@ -660,7 +666,9 @@ module tb_bottom;
           surf_bottom_result.lane[lane].pos   = POS_W'(gate_pos[lane]);
           surf_bottom_result.lane[lane].found = gate_has[lane];
           surf_bottom_result.lane[lane].bin   = BIN_W'(gate_bin[lane]);
+          surf_bottom_result.lane[lane].edge_hit = gate_edge[lane] && gate_has[lane];
         end
+        surf_bottom_result.use_nir = gate_has[LANE_NIR];
       end
 
       // Settings written during a gate must not reach it
@@ -1184,6 +1192,7 @@ module tb_bottom;
              errors);
     $display("tb_bottom: found %0d, no bottom %0d, no surface %0d, NIR start %0d, green start %0d",
              stat_found, stat_no_bottom, stat_no_start, stat_nir, stat_green);
+    $display("tb_bottom: green start at the edge under an NIR surface %0d", stat_start_edge);
     $display("tb_bottom: shallow %0d, over eight candidates %0d, edge %0d, conf 31 %0d, resets %0d",
              stat_shallow, stat_overflow, stat_edge, stat_conf_full, stat_resets);
     $display("tb_bottom: decay steps %0d %0d %0d %0d, fraction + %0d - %0d, water clamp %0d",
@@ -1195,7 +1204,7 @@ module tb_bottom;
     $display("tb_bottom: edge at the start %0d, at the end %0d, first and last inner bins %0d %0d",
              stat_edge_start, stat_edge_end, stat_inner_first, stat_inner_last);
     if (stat_found == 0 || stat_no_bottom == 0 || stat_no_start == 0 || stat_nir == 0
-        || stat_green == 0 || stat_shallow == 0 || stat_overflow == 0 || stat_edge == 0
+        || stat_green == 0 || stat_start_edge == 0 || stat_shallow == 0 || stat_overflow == 0 || stat_edge == 0
         || stat_resets == 0 || stat_step[0] == 0 || stat_step[1] == 0 || stat_step[2] == 0
         || stat_step[3] == 0 || stat_frac_pos == 0 || stat_frac_neg == 0
         || stat_shallow_turbid == 0 || stat_clear_turbid == 0 || stat_shallow_merged == 0
