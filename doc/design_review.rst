@@ -99,33 +99,34 @@ DR-16  High     A bottom whose peak lies past the gate's last BOT_EDGE is set wh
 DR-17  Medium   A surface within 12 bins of either end of the SURF_EDGE is set when any bin that the lane's ``surf_edge_*``
                 gate is fitted from filter outputs that read  fit reads has filter input outside the gate
                 zeros outside it, with SURF_EDGE clear.       (section 5.4).
-DR-18  High     Clipped green surface of a wide pulse (sigma  None. A plain fit for clipped green surfaces  ``accuracy_green_*`` (clipped shots)
-                3, peak three times the clip level) with a    was built and measured. With the test
-                faint bottom and no NIR surface. The flat top template it read the clipped shots of the
-                makes the denominator small while the tail    green accuracy cases 0.34 sample late (RMS
-                level is large, so the corrected fraction     0.35, against 0.06 with the correction), so
-                reaches -255 and the surface is up to one bin the correction stays. Listed as a known issue
-                early, which lengthens the water path.        for wide pulses.
+DR-18  High     Clipped green surface of a wide pulse (sigma  The tail weight and distance are settings     ``accuracy_wide_*`` (clipped shots,
+                3, peak three times the clip level) with a    (GREEN_TAIL, sections 5.4 and 8.2), fitted    ``make accuracy``), ``accuracy_green_*``
+                faint bottom and no NIR surface. The flat top to the pulse with clipped returns included.
+                makes the denominator small while the tail    For sigma 3 (weight 44/256, distance 14) the
+                level is large, so the corrected fraction     clipped shots of the wide cases read 0.04 to
+                reaches -255 and the surface is up to one bin 0.07 sample RMS in clear water, 0.07 and
+                early, which lengthens the water path.        0.31 in turbid water (known issue).
 DR-19  High     Wide pulses. The green lane offset carries    None yet. A separate setting for the tail     ``set_bottom_*`` (``make accuracy``),
                 the tail correction of a lone pulse, and      share is needed. Listed as a known issue with bias +0.02 to +0.04 sample
                 section 5.5 adds it to the bottom's plain     the measured bias.
                 parabola too. The water path is long by 6/256
                 sample at the test template, and by 0.49
                 sample for a pulse of sigma 3.
-DR-20  Medium   The green offset depends on the sub-bin phase None. The case generators average 64 phases.  ``accuracy_green_*``,
-                of the calibration pulse (0.2 to 0.5 bin      Listed as a known issue.                      ``set_surface_green_*``
-                between phases for sigma 3 to 3.5), and a
-                phase-dependent error of up to 0.22 bin
-                remains.
+DR-20  Medium   The green offset depends on the sub-bin phase With the tail setting fitted to a pulse of    ``accuracy_wide_*``, ``accuracy_green_*``,
+                of the calibration pulse (0.2 to 0.5 bin      sigma 3, the phase-dependent error of a lone  ``set_surface_green_*``
+                between phases for sigma 3 to 3.5), and a     pulse spans 0.016 bin over 64 phases, against
+                phase-dependent error of up to 0.22 bin       0.22 bin with the reset values. The case
+                remains.                                      generators still average 64 phases.
 DR-21  Medium   A bottom or second return within eight bins   None. Listed as a known issue.                ``shallow_*``, ``set_bottom_shallow_*``
                 of the green maximum (water under about 0.6                                                 (SHALLOW flagged cases only)
                 m) enters the tail level and pulls the
                 surface early by up to 0.36 bin, with SHALLOW
                 clear for a faint bottom.
-DR-22  Medium   The tail level adds the noise of one bin. For None. Listed with the green figure of the 20  ``set_surface_green_*`` (``make
-                a lone pulse at 20 dB the green error grows   to 23 dB band.                                accuracy``)
-                from 0.146 to 0.166 sample (sigma 2) and from
-                0.185 to 0.252 (sigma 3).
+DR-22  Medium   The tail level adds the noise of one bin. For A smaller weight at a fitted distance adds    ``accuracy_wide_*``,
+                a lone pulse at 20 dB the green error grows   less noise (44/256 for sigma 3, against       ``set_surface_green_*`` (``make
+                from 0.146 to 0.166 sample (sigma 2) and from 80/256). The 20 to 23 dB band of the wide     accuracy``)
+                0.185 to 0.252 (sigma 3).                     cases still reads 0.11 to 0.31 sample RMS on
+                                                              3 to 5 shots. Listed as a known issue.
 DR-23  Medium   The start lane's edge state is not flagged.   Flag bit 15, START_EDGE, is set when the      ``start_edge_*``, ``bottom_*`` unit
                 With the NIR surface far behind the green     search starts from a green surface at the     testbench
                 one, the start comes from a green surface     edge while the NIR surface is reported

@@ -375,21 +375,27 @@ and otherwise sign(num) × min(*k*, floor(256 \|num\| / den)). The NIR lane
 has *c* = 0 and *k* = 128, as has every other use of this fraction in this
 specification. The green lane has *k* = 255 and the tail correction
 
-    c = floor(5 t / 16)
+    c = floor(u t / 256)
 
-where *t* = *y*\ (*m* + 8) when *m* + 8 ≤ S − 1, and *t* = 0 otherwise. The
-volume backscatter under a green surface return adds a step that rises with
-the surface and pulls the maximum late. The level *t*, eight bins after the
-maximum, measures that step, and *c* removes its slope from *q* − *a*. The
-weight 5/16 suits a template matched to the pulse. The corrected position
-(Q12.8, unsigned) is
+where *u* is the tail weight and *d* the tail distance of ``GREEN_TAIL``
+(section 8.2), and *t* = *y*\ (*m* + *d*) when *m* + *d* ≤ S − 1, and *t* =
+0 otherwise. The volume backscatter under a green surface return adds a step
+that rises with the surface and pulls the maximum late. The level *t*, *d*
+bins after the maximum, measures that step, and *c* removes its slope from
+*q* − *a*. Both depend on the pulse. The reset values (*u* = 80, that is
+5/16, and *d* = 8) suit a pulse of about 2 samples sigma with a template
+matched to it. For another pulse they are found, with the green offset, by
+passing noise-free returns of that pulse, clipped and unclipped, with and
+without backscatter, through this arithmetic and taking the pair with the
+smallest position error. A pulse of 3 samples sigma gives *u* = 44 and *d* =
+14. The corrected position (Q12.8, unsigned) is
 
     pos = clamp(256 m + frac + LANE_OFFSET, 0, 2^20 − 1)
 
 with ``LANE_OFFSET`` the lane's signed Q8.8 offset. A symmetric template of
 24 taps needs an offset of +128 (half a bin) in the NIR lane, and a lane's
 own delay is corrected the same way. The green lane's offset also absorbs
-the correction that the tail of a lone pulse gives at *m* + 8. Both are found
+the correction that the tail of a lone pulse gives at *m* + *d*. Both are found
 by passing a noise-free pulse through this arithmetic.
 
 The width is the number of consecutive bins from *b*\ :sub:`0` with *y* >
@@ -401,9 +407,9 @@ The surface is at the edge when *b*\ :sub:`0` = 0, or when its position
 reads a bin *b* whose filter input (*b* − 11 to *b* + 12, section 5.3) reaches
 outside the gate, that is a bin below 11 or above S − 13. The NIR lane's
 position reads bins *m* − 1 to *m* + 1 and the green lane's reads bins
-*m* − 1 to *m* + 1 and *m* + 8. A surface is therefore at the edge when
-*b*\ :sub:`0` = 0 or *m* < 12, and also when *m* > S − 14 in the NIR lane or
-*m* > S − 21 in the green lane.
+*m* − 1 to *m* + 1 and *m* + *d*. A surface is therefore at the edge when
+*b*\ :sub:`0` = 0 or *m* < 12, and also when *m* > S − 14, or in the green
+lane *m* + *d* > S − 13 (*m* > S − 21 at the reset distance of 8).
 
 The reported surface is the NIR lane's when it has one, otherwise the green
 lane's. The surface range of the record, in samples from the outgoing pulse
@@ -480,12 +486,6 @@ den ≤ 0. Its position is pos\ :sub:`bot` = clamp(256 *m* + frac
 
 where pos\ :sub:`start` is the corrected surface position of the start lane.
 
-The fit reads the residual in bins *m* − 1 to *m* + 1, and *y*\ (*b*) is
-filtered from input bins *b* − 11 to *b* + 12 (section 5.3). Near the gate's
-ends part of that support is the zero outside the gate, so a return
-straddling the edge is filtered against zeros and its fitted position is
-pulled inward. The bottom is therefore flagged BOT_EDGE when *m* ≤ 11 or
-*m* ≥ S − 13. It is still reported, with the position fitted as above.
 A start lane other than the reported lane has no SURF_EDGE of its own. When
 the start lane is the green lane, its surface is at the edge (section 5.4)
 and the NIR surface is reported, the record is flagged START_EDGE, because
@@ -493,6 +493,12 @@ the start position and so the water path carry the error of a fit that
 reads outside the gate. Like SHALLOW, the flag describes the start and is
 set with or without a bottom.
 
+The fit reads the residual in bins *m* − 1 to *m* + 1, and *y*\ (*b*) is
+filtered from input bins *b* − 11 to *b* + 12 (section 5.3). Near the gate's
+ends part of that support is the zero outside the gate, so a return
+straddling the edge is filtered against zeros and its fitted position is
+pulled inward. The bottom is therefore flagged BOT_EDGE when *m* ≤ 11 or
+*m* ≥ S − 13. It is still reported, with the position fitted as above.
 
 5.6 Range and depth
 -------------------
@@ -721,6 +727,8 @@ Offset          Name                Access Fields (default)
 0x190           SHALLOW_LIMIT       RW     [7:0] bins (3)
 0x194           DECAY_STEP          RW     [1:0] log2 bins per decay-table entry (0)
 0x198           GROUP_INDEX         RW     [23:0] Q2.22 (5,620,480, that is 1.34)
+0x19C           GREEN_TAIL          RW     [7:0] tail weight *u*, unsigned Q0.8 (80, that is 5/16),
+                                           [20:16] tail distance *d* in bins (8)
 0x200 + 4t      COEF_GREEN[t]       RW     [11:0] signed, t = 0 to 23 (0)
 0x280 + 4t      COEF_NIR[t]         RW     [11:0] signed, t = 0 to 23 (0)
 0x300           CNT_TRIGGERS        RO     Accepted triggers

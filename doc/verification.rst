@@ -166,6 +166,23 @@ cases) are measured by ``make accuracy`` on the committed accuracy cases one
 by one and on generated sets taken case by case together. Every target
 applies to each build on its own.
 
+Four committed cases measure the green lane with a pulse wider than the
+test template (sigma 3 samples), written by ``dv/model/gen_accuracy.py``:
+accuracy_wide_clear_large and accuracy_wide_clear_small without volume
+backscatter, and accuracy_wide_turbid_large and accuracy_wide_turbid_small
+with backscatter of 0.15 to 0.30 of the surface level. The NIR channel is
+disabled, a third of the shots are clipped, and each case has its own
+matched template. The generator fits GREEN_TAIL to the pulse with
+``calibration.green_tail()``: noise-free returns at 16 sub-bin phases,
+unclipped and clipped at 1.1, 1.5 and 2 times the clip level, without
+backscatter and with 0.1 to 0.3 of it at 1/e lengths of 20 to 60 samples,
+are filtered and fitted for every distance from 4 to 20 bins and every
+weight, and the pair with the smallest RMS position error is taken, after
+the mean error of the lone unclipped pulse, which the green offset absorbs.
+The green offset is then found with that setting. The pulse of sigma 3
+gives a weight of 44/256 at a distance of 14 bins, with 0.144 bin RMS over
+the noise-free returns.
+
 4.1 Generated Sets
 ------------------
 

@@ -188,6 +188,12 @@
 #define SLR_GROUP_INDEX_MASK                0x00FFFFFFu
 #define SLR_GROUP_INDEX_SHIFT               0u
 
+#define SLR_REG_GREEN_TAIL                  0x19Cu
+#define SLR_GREEN_TAIL_WEIGHT_MASK          0x000000FFu
+#define SLR_GREEN_TAIL_WEIGHT_SHIFT         0u
+#define SLR_GREEN_TAIL_DISTANCE_MASK        0x001F0000u
+#define SLR_GREEN_TAIL_DISTANCE_SHIFT       16u
+
 /* Tap t from 0 to SLR_COEF_TAPS - 1, signed 12-bit values */
 #define SLR_COEF_TAPS                       24u
 #define SLR_REG_COEF_GREEN(t)               (0x200u + 4u * (unsigned)(t))

@@ -65,6 +65,8 @@ package slr_pkg;
   localparam int unsigned OFFSET_W         = 16;
   localparam int unsigned SURF_WINDOW_MAX  = 32;
   localparam int unsigned WINDOW_W         = 6;
+  localparam int unsigned TAIL_WEIGHT_W    = 8;
+  localparam int unsigned TAIL_DISTANCE_W  = 5;
   localparam int unsigned BIN_W            = 12;
   localparam int unsigned FRAC_W           = 8;
   localparam int unsigned POS_W            = BIN_W + FRAC_W;
@@ -149,6 +151,8 @@ package slr_pkg;
     logic [NUM_LANES-1:0][FACTOR_W-1:0]         surf_factor;
     logic [WINDOW_W-1:0]                        surf_window;
     logic [NUM_LANES-1:0][OFFSET_W-1:0]         lane_offset;
+    logic [TAIL_WEIGHT_W-1:0]                   tail_weight;
+    logic [TAIL_DISTANCE_W-1:0]                 tail_distance;
     logic [BLANK_W-1:0]                         bot_blank;
     logic [FACTOR_W-1:0]                        bot_factor;
     logic [WIDTH_W-1:0]                         bot_width_min;
@@ -277,11 +281,11 @@ package slr_pkg;
     logic                    found;
     logic                    edge_hit;
     logic                    shallow;
+    logic                    start_edge;
     logic [POS_W-1:0]        pos;
     logic [FILT_W-1:0]       amp;
     logic [WIDTH_W-1:0]      width;
     logic [CONF_W-1:0]       conf;
-    logic                    start_edge;
     logic [WATER_PATH_W-1:0] water_path;
   } bottom_result_t;
 
@@ -332,11 +336,11 @@ package slr_pkg;
   localparam int unsigned FLAG_SATURATED      = 12;
   localparam int unsigned FLAG_LOST           = 13;
   localparam int unsigned FLAG_FINAL          = 14;
+  localparam int unsigned FLAG_START_EDGE     = 15;
   localparam int unsigned FLAGS_W             = 16;
   // verilog_format: on
 
   // Field order is most significant first; bit positions are in the
-  localparam int unsigned FLAG_START_EDGE     = 15;
   // record layout table of the interface specification.
   typedef struct packed {
     logic signed [15:0] horiz_mm;

@@ -91,6 +91,7 @@ module slr_regs_map
   localparam int unsigned WORD_SHALLOW_LIMIT = 'h190 >> 2;
   localparam int unsigned WORD_DECAY_STEP = 'h194 >> 2;
   localparam int unsigned WORD_GROUP_INDEX = 'h198 >> 2;
+  localparam int unsigned WORD_GREEN_TAIL = 'h19C >> 2;
   localparam int unsigned WORD_COEF_GREEN = 'h200 >> 2;
   localparam int unsigned WORD_COEF_NIR = 'h280 >> 2;
   localparam int unsigned WORD_COUNTERS = 'h300 >> 2;
@@ -148,6 +149,7 @@ module slr_regs_map
     REG_SHALLOW_LIMIT,
     REG_DECAY_STEP,
     REG_GROUP_INDEX,
+    REG_GREEN_TAIL,
     REG_COEF_GREEN,
     REG_COEF_NIR,
     REG_COUNTER
@@ -212,6 +214,7 @@ module slr_regs_map
         WORD_SHALLOW_LIMIT: sel.id = REG_SHALLOW_LIMIT;
         WORD_DECAY_STEP:    sel.id = REG_DECAY_STEP;
         WORD_GROUP_INDEX:   sel.id = REG_GROUP_INDEX;
+        WORD_GREEN_TAIL:    sel.id = REG_GREEN_TAIL;
         default:            sel.id = REG_NONE;
       endcase
     end
@@ -253,6 +256,8 @@ module slr_regs_map
     value.bot_width_max = WIDTH_W'(63);
     value.shallow_limit = 8'd3;
     value.group_index   = INDEX_W'(5_620_480);
+    value.tail_weight   = TAIL_WEIGHT_W'(80);
+    value.tail_distance = TAIL_DISTANCE_W'(8);
     value.track_step    = DELAY_W'(64);
     value.track_hold    = HOLD_W'(8);
     return value;
@@ -531,6 +536,13 @@ module slr_regs_map
             sw_proc_q.group_index <= sw_proc_q.group_index & write_keep[INDEX_W-1:0] |
                                      write_bits[INDEX_W-1:0];
           end
+          REG_GREEN_TAIL: begin
+            sw_proc_q.tail_weight <= sw_proc_q.tail_weight & write_keep[TAIL_WEIGHT_W-1:0] |
+                                     write_bits[TAIL_WEIGHT_W-1:0];
+            sw_proc_q.tail_distance <=
+                sw_proc_q.tail_distance & write_keep[16+:TAIL_DISTANCE_W] |
+                write_bits[16+:TAIL_DISTANCE_W];
+          end
           REG_COEF_GREEN: begin
             for (int tap = 0; tap < TAPS; tap++) begin
               if (write_sel.select == SELECT_W'(tap)) begin
@@ -677,6 +689,10 @@ module slr_regs_map
       REG_SHALLOW_LIMIT: map_axil_read_data[7:0] = sw_proc_q.shallow_limit;
       REG_DECAY_STEP:    map_axil_read_data[1:0] = sw_proc_q.decay_step;
       REG_GROUP_INDEX:   map_axil_read_data[INDEX_W-1:0] = sw_proc_q.group_index;
+      REG_GREEN_TAIL: begin
+        map_axil_read_data[TAIL_WEIGHT_W-1:0]  = sw_proc_q.tail_weight;
+        map_axil_read_data[16+:TAIL_DISTANCE_W] = sw_proc_q.tail_distance;
+      end
       REG_COEF_GREEN:    map_axil_read_data[COEF_W-1:0] = coef_read[LANE_GREEN];
       REG_COEF_NIR:      map_axil_read_data[COEF_W-1:0] = coef_read[LANE_NIR];
       REG_COUNTER:       map_axil_read_data = counter_read;

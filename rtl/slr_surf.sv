@@ -29,6 +29,8 @@ module slr_surf
     logic [GAIN_W-1:0]                      nir_gain;
     logic [WINDOW_W-1:0]                    window;
     logic [NUM_LANES-1:0][OFFSET_W-1:0]     offset;
+    logic [TAIL_WEIGHT_W-1:0]               tail_weight;
+    logic [TAIL_DISTANCE_W-1:0]             tail_distance;
   } gate_set_t;
 
   typedef struct packed {
@@ -52,6 +54,8 @@ module slr_surf
   logic       [             0:0][       THR_W-1:0]            nir_threshold_s5;
 
   logic       [    WINDOW_W-1:0]                              surf_lane_window;
+  logic       [   NUM_LANES-1:0][TAIL_WEIGHT_W-1:0]           surf_lane_tail_weight;
+  logic       [   NUM_LANES-1:0][TAIL_DISTANCE_W-1:0]         surf_lane_tail_distance;
   logic       [   NUM_LANES-1:0][BEAT_SAMPLES-1:0][THR_W-1:0] surf_lane_threshold_s5;
   logic       [   NUM_LANES-1:0]                              lane_fit_valid_s8;
   surf_peak_t [   NUM_LANES-1:0]                              lane_fit_peak_s8;
@@ -69,6 +73,8 @@ module slr_surf
     gate_set_new.factor   = regs_surf_settings.surf_factor;
     gate_set_new.nir_gain = regs_surf_settings.nir_gain;
     gate_set_new.offset   = regs_surf_settings.lane_offset;
+    gate_set_new.tail_weight   = regs_surf_settings.tail_weight;
+    gate_set_new.tail_distance = regs_surf_settings.tail_distance;
     if (regs_surf_settings.surf_window == '0) begin
       gate_set_new.window = WINDOW_W'(1);
     end else if (regs_surf_settings.surf_window > WINDOW_MAX) begin
@@ -88,6 +94,14 @@ module slr_surf
   assign thr_factor       = gate_start ? gate_set_new.factor : gate_set_q.factor;
   assign thr_nir_gain     = gate_start ? gate_set_new.nir_gain : gate_set_q.nir_gain;
   assign surf_lane_window = gate_set_q.window;
+
+  // Only the green lane has a tail correction
+  always_comb begin
+    surf_lane_tail_weight[LANE_GREEN]   = gate_set_q.tail_weight;
+    surf_lane_tail_distance[LANE_GREEN] = gate_set_q.tail_distance;
+    surf_lane_tail_weight[LANE_NIR]     = '0;
+    surf_lane_tail_distance[LANE_NIR]   = '0;
+  end
 
   // --------------------------------------------------------------------------
   // Thresholds, stages 1 to 5
@@ -154,6 +168,8 @@ module slr_surf
         .clk                   (clk),
         .rst_n                 (rst_n),
         .surf_lane_window      (surf_lane_window),
+        .surf_lane_tail_weight (surf_lane_tail_weight[lane]),
+        .surf_lane_tail_distance(surf_lane_tail_distance[lane]),
         .surf_lane_valid_s5    (beat_valid_q[THR_STAGES-1]),
         .surf_lane_first_s5    (beat_q[THR_STAGES-1].first),
         .surf_lane_last_s5     (beat_q[THR_STAGES-1].last),
@@ -174,6 +190,7 @@ module slr_surf
       .clk              (clk),
       .rst_n            (rst_n),
       .surf_fit_offset  (gate_set_q.offset),
+      .surf_fit_distance(gate_set_q.tail_distance),
       .lane_fit_valid_s8(&lane_fit_valid_s8),
       .lane_fit_peak_s8 (lane_fit_peak_s8),
       .fit_surf_valid   (surf_regs_valid),

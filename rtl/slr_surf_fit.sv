@@ -9,6 +9,7 @@ module slr_surf_fit
     input  logic                                       clk,
     input  logic                                       rst_n,
     input  logic         [NUM_LANES-1:0][OFFSET_W-1:0] surf_fit_offset,
+    input  logic         [ TAIL_DISTANCE_W-1:0]        surf_fit_distance,
     input  logic                                       lane_fit_valid_s8,
     input  surf_peak_t   [NUM_LANES-1:0]               lane_fit_peak_s8,
     output logic                                       fit_surf_valid,
@@ -82,30 +83,32 @@ module slr_surf_fit
   end
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_terms
-    localparam int unsigned EDGE_HIGH_GAP = (lane == LANE_GREEN) ? GREEN_EDGE_HIGH_GAP
-                                                                 : NIR_EDGE_HIGH_GAP;
     localparam logic [GATE_BIN_W-1:0] EDGE_LOW = GATE_BIN_W'(EDGE_LOW_BIN);
-    localparam logic [GATE_BIN_W-1:0] EDGE_HIGH = GATE_BIN_W'(GATE_SAMPLES - EDGE_HIGH_GAP);
+    localparam logic [GATE_BIN_W-1:0] EDGE_HIGH = GATE_BIN_W'(GATE_SAMPLES - NIR_EDGE_HIGH_GAP);
+    localparam logic [GATE_BIN_W:0] TAIL_LAST = (GATE_BIN_W + 1)'(EDGE_LAST_BIN);
 
     surf_peak_t peak;
     logic signed [NUM_W-1:0] tail_term;
+    logic high_edge;
 
     assign peak = lane_fit_peak_s8[lane];
 
     // Green tail correction
     if (lane == LANE_GREEN) begin : g_tail
       assign tail_term = NUM_W'(signed'(peak.tail_scaled) >>> TAIL_SHIFT);
+      assign high_edge = {1'b0, peak.bin} + (GATE_BIN_W + 1)'(surf_fit_distance) > TAIL_LAST
+                         || peak.bin > EDGE_HIGH;
     end else begin : g_no_tail
       logic unused_tail;
       assign unused_tail = ^peak.tail_scaled;
       assign tail_term   = '0;
+      assign high_edge   = peak.bin > EDGE_HIGH;
     end
 
     assign terms_next[lane].found = peak.found;
     assign terms_next[lane].bin = peak.bin;
     assign terms_next[lane].inner = peak.bin != '0 && peak.bin != LAST_BIN;
-    assign terms_next[lane].edge_hit = peak.start == '0 || peak.bin < EDGE_LOW
-                                       || peak.bin > EDGE_HIGH;
+    assign terms_next[lane].edge_hit = peak.start == '0 || peak.bin < EDGE_LOW || high_edge;
     assign terms_next[lane].num = NUM_W'(peak.right) - NUM_W'(peak.left) - tail_term;
     assign terms_next[lane].den_half = (DEN_HALF_W'(peak.peak) <<< 1) - DEN_HALF_W'(peak.left)
                                        - DEN_HALF_W'(peak.right);

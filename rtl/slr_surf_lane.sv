@@ -9,6 +9,8 @@ module slr_surf_lane
     input  logic                                       clk,
     input  logic                                       rst_n,
     input  logic        [    WINDOW_W-1:0]             surf_lane_window,
+    input  logic        [TAIL_WEIGHT_W-1:0]            surf_lane_tail_weight,
+    input  logic        [TAIL_DISTANCE_W-1:0]          surf_lane_tail_distance,
     input  logic                                       surf_lane_valid_s5,
     input  logic                                       surf_lane_first_s5,
     input  logic                                       surf_lane_last_s5,
@@ -26,13 +28,8 @@ module slr_surf_lane
   localparam int unsigned WIDTH_SUM_W = WIDTH_W + 1;
   localparam logic [WIDTH_W-1:0] WIDTH_MAX = '1;
   localparam logic [SPAN_W-1:0] BEAT_SPAN = SPAN_W'(BEAT_SAMPLES);
-  localparam int unsigned TAIL_WAIT_W = $clog2(TAIL_BEATS + 1);
-  localparam logic [TAIL_WAIT_W-1:0] TAIL_WAIT = TAIL_WAIT_W'(TAIL_BEATS);
-  localparam logic signed [TAIL_W-1:0] TAIL_FACTOR = TAIL_W'(TAIL_WEIGHT);
-
-  if (TAIL_BINS != TAIL_BEATS * BEAT_SAMPLES || TAIL_BEATS == 0) begin : g_bad_tail
-    $error("slr_surf_lane: the tail bin must lie whole beats after the peak");
-  end
+  localparam int unsigned TAIL_WAIT_W = $clog2(TAIL_WAIT_MAX + 1);
+  localparam int unsigned TAIL_REACH_W = TAIL_DISTANCE_W + 1;
 
   // Stage 6
   logic                                             valid_s6;
@@ -99,6 +96,11 @@ module slr_surf_lane
   logic                                             right_pending;
   logic        [ TAIL_WAIT_W-1:0]                   tail_wait;
   logic signed [      FILT_W-1:0]                   tail_sample;
+  logic        [TAIL_REACH_W-1:0]                   tail_reach;
+  logic        [ TAIL_WAIT_W-1:0]                   tail_beats;
+  logic        [      SLOT_W-1:0]                   tail_slot;
+  logic signed [      FILT_W-1:0]                   tail_sample_now;
+  logic signed [      TAIL_W-1:0]                   tail_factor;
 
   // Bottom start
   logic                                             decide;
@@ -294,14 +296,21 @@ module slr_surf_lane
   end
 
   // --------------------------------------------------------------------------
-  // Stage 8: tail bin m + 8
+  // Stage 8: tail bin m + d
   // --------------------------------------------------------------------------
 
-  // Each new maximum restarts the wait and clears the tail, so a tail bin
-  // past the gate's end leaves 0
+  // The tail bin lies tail_beats beats after the peak's beat, in slot
+  // tail_slot. Each new maximum restarts the wait and clears the tail, so a
+  // tail bin past the gate's end leaves 0. A tail bin in the peak's own beat
+  // is taken with the peak.
   always_comb begin
-    tail_wait   = first_s7 ? '0 : tail_wait_q;
-    tail_sample = signed'(sample_s7[tail_slot_q]);
+    tail_reach      = TAIL_REACH_W'(winner_slot_s7) + TAIL_REACH_W'(surf_lane_tail_distance);
+    tail_beats      = TAIL_WAIT_W'(tail_reach >> SLOT_W);
+    tail_slot       = tail_reach[SLOT_W-1:0];
+    tail_sample_now = signed'(sample_s7[tail_slot]);
+    tail_wait       = first_s7 ? '0 : tail_wait_q;
+    tail_sample     = signed'(sample_s7[tail_slot_q]);
+    tail_factor     = signed'(TAIL_W'(surf_lane_tail_weight));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -309,7 +318,7 @@ module slr_surf_lane
       tail_wait_q <= '0;
     end else if (valid_s7) begin
       if (take) begin
-        tail_wait_q <= TAIL_WAIT;
+        tail_wait_q <= tail_beats;
       end else if (tail_wait != '0) begin
         tail_wait_q <= tail_wait - 1'b1;
       end else begin
@@ -320,10 +329,10 @@ module slr_surf_lane
 
   always_ff @(posedge clk) begin
     if (take) begin
-      tail_slot_q   <= winner_slot_s7;
-      tail_scaled_q <= '0;
+      tail_slot_q   <= tail_slot;
+      tail_scaled_q <= (tail_beats == '0) ? TAIL_W'(tail_sample_now) * tail_factor : '0;
     end else if (valid_s7 && tail_wait == TAIL_WAIT_W'(1)) begin
-      tail_scaled_q <= TAIL_W'(tail_sample) * TAIL_FACTOR;
+      tail_scaled_q <= TAIL_W'(tail_sample) * tail_factor;
     end
   end
 

@@ -30,20 +30,19 @@ package slr_surf_pkg;
   localparam int unsigned DIV_DIVISOR_W = FILT_W + 2;
   localparam int unsigned DIV_QUOTIENT_W = FRAC_W;
 
-  // Green tail correction floor(5 y(m + 8) / 16). The tail bin lies two
-  // beats after the peak, in the peak's own slot, and the lane keeps
-  // 5 y(m + 8) as tail_scaled.
-  localparam int unsigned TAIL_BINS = 8;
-  localparam int unsigned TAIL_BEATS = TAIL_BINS / BEAT_SAMPLES;
-  localparam int unsigned TAIL_WEIGHT = 5;
-  localparam int unsigned TAIL_SHIFT = 4;
-  localparam int unsigned TAIL_W = FILT_W + 3;
+  // Green tail correction floor(w y(m + d) / 256), with the weight w and the
+  // distance d of GREEN_TAIL. The lane keeps w y(m + d) as tail_scaled.
+  localparam int unsigned TAIL_WAIT_MAX = (BEAT_SAMPLES - 1 + (1 << TAIL_DISTANCE_W) - 1)
+                                          / BEAT_SAMPLES;
+  localparam int unsigned TAIL_SHIFT = TAIL_WEIGHT_W;
+  localparam int unsigned TAIL_W = FILT_W + TAIL_WEIGHT_W + 1;
 
-  // A peak below EDGE_LOW_BIN, or above S less the lane's gap, has a fit
-  // that reads a bin whose filter input leaves the gate
+  // A peak below EDGE_LOW_BIN, or above S less the NIR gap, has a fit that
+  // reads a bin whose filter input leaves the gate. The green fit also
+  // reads bin m + d, which is outside when above EDGE_LAST_BIN.
   localparam int unsigned EDGE_LOW_BIN = 12;
   localparam int unsigned NIR_EDGE_HIGH_GAP = 14;
-  localparam int unsigned GREEN_EDGE_HIGH_GAP = 21;
+  localparam int unsigned EDGE_LAST_BIN = GATE_SAMPLES - 13;
 
   // Lane search result, held from the end of the gate to the next gate
   typedef struct packed {

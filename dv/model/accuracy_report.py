@@ -30,7 +30,9 @@ COMMITTED = ROOT / "dv" / "tests" / "cases"
 KNOWN_ISSUES = ROOT / "dv" / "tests" / "known_issues.txt"
 
 SURFACE_CASES = ["accuracy_large", "accuracy_small", "dr7_symmetric_large",
-                 "dr7_symmetric_small", "accuracy_green_large", "accuracy_green_small"]
+                 "dr7_symmetric_small", "accuracy_green_large", "accuracy_green_small",
+                 "accuracy_wide_clear_large", "accuracy_wide_clear_small",
+                 "accuracy_wide_turbid_large", "accuracy_wide_turbid_small"]
 BOTTOM_CASES = ["bottom_accuracy_large", "bottom_accuracy_small", "bottom_weak_n64_large",
                 "bottom_weak_n16_small", "bottom_clipped_large", "bottom_clipped_small",
                 "bottom_shallow_large", "bottom_shallow_small", "bottom_gate_end_large",

@@ -21,6 +21,7 @@ import numpy as np
 import bottom
 import dsp
 import regs
+import waveforms
 from regs import FIGURES, Settings
 from stimulus import return_shape
 
@@ -41,10 +42,10 @@ OFFSET_AMPLITUDE = 1000.0
 OFFSET_SPAN = 96
 
 
-def green_offset(coefficients, shift, sigma, phases=OFFSET_PHASES):
+def green_offset(coefficients, shift, sigma, phases=OFFSET_PHASES, fit=dsp.GREEN_FIT):
     """Q8.8 green LANE_OFFSET of a lane without delay (section 5.4): the mean
     of 256 c - (256 m + frac) over sub-bin phases of a noise-free Gaussian of
-    sigma at c, through the matched filter and the green fraction."""
+    sigma at c, through the matched filter and the green fraction of fit."""
     coefficients = [c - 4096 if c & 0x800 else c for c in (int(c) & 0xFFF for c in coefficients)]
     bins = np.arange(OFFSET_SPAN, dtype=np.float64)
     total = 0.0
@@ -53,9 +54,63 @@ def green_offset(coefficients, shift, sigma, phases=OFFSET_PHASES):
         lane = np.rint(OFFSET_AMPLITUDE * np.exp(-0.5 * ((bins - centre) / sigma) ** 2))
         filtered = dsp.matched_filter(lane.astype(np.int64), coefficients, shift)
         peak = int(np.argmax(filtered))
-        fitted = dsp.fraction(filtered, peak, dsp.GREEN_FIT)
+        fitted = dsp.fraction(filtered, peak, fit)
         total += 256.0 * centre - (256 * peak + fitted)
     return int(round(total / phases))
+
+
+# Green tail setting: sub-bin phases, backscatter over the surface level and
+# its 1/e lengths (samples), and clip levels as fractions of the peak, of the
+# noise-free returns it is fitted to. Distances and weights searched.
+TAIL_PHASES = 16
+TAIL_VOLUMES = (0.0, 0.1, 0.2, 0.3)
+TAIL_DECAYS = (20.0, 40.0, 60.0)
+TAIL_CLIPS = (None, 1 / 1.1, 1 / 1.5, 1 / 2.0)
+TAIL_DISTANCES = range(4, 21)
+TAIL_WEIGHTS = range(0, 256)
+
+
+def green_tail(coefficients, shift, sigma):
+    """GREEN_TAIL weight (Q0.8) and distance for a pulse of sigma (section 5.4).
+
+    Noise-free green returns of the pulse, with and without volume backscatter
+    and clipped and unclipped, are passed through the matched filter at several
+    sub-bin phases. For every distance and weight the position error of the
+    green fit, less its mean over the lone unclipped pulses (which the lane
+    offset absorbs), is taken over all returns, and the pair with the smallest
+    RMS error is chosen. Returns (weight, distance, RMS error in bins).
+    """
+    coefficients = [c - 4096 if c & 0x800 else c for c in (int(c) & 0xFFF for c in coefficients)]
+    bins = np.arange(OFFSET_SPAN + 32, dtype=np.float64)
+    times = bins
+    rows = []
+    for clip in TAIL_CLIPS:
+        for volume in TAIL_VOLUMES:
+            for decay in (TAIL_DECAYS if volume else TAIL_DECAYS[:1]):
+                for phase in range(TAIL_PHASES):
+                    centre = OFFSET_SPAN / 2 + phase / TAIL_PHASES
+                    shape = np.exp(-0.5 * ((times - centre) / sigma) ** 2)
+                    if volume:
+                        shape = shape + volume * waveforms.backscatter(times, centre, sigma, decay)
+                    if clip is not None:
+                        shape = np.minimum(shape, clip)
+                    lane = np.rint(OFFSET_AMPLITUDE * shape).astype(np.int64)
+                    filtered = dsp.matched_filter(lane, coefficients, shift)
+                    peak = int(np.argmax(filtered))
+                    lone = clip is None and not volume
+                    rows.append((filtered, peak, centre, lone))
+    best = None
+    for distance in TAIL_DISTANCES:
+        for weight in TAIL_WEIGHTS:
+            fit = dsp.green_fit(weight, distance)
+            errors = np.array([256 * peak + dsp.fraction(filtered, peak, fit) - 256.0 * centre
+                               for filtered, peak, centre, _ in rows])
+            lone = np.array([row[3] for row in rows])
+            errors -= errors[lone].mean()
+            rms = float(np.sqrt(np.mean(errors ** 2))) / 256.0
+            if best is None or rms < best[2]:
+                best = (weight, distance, rms)
+    return best
 
 
 def settings_copy(values, build):

@@ -175,7 +175,7 @@ FILTER_LAG = 12
 
 @dataclass(frozen=True)
 class Fit:
-    """Fraction rule of a lane: tail correction c = floor(weight t / 16),
+    """Fraction rule of a lane: tail correction c = floor(weight t / 256),
     with t = y(m + lead), and the fraction limit."""
     limit: int = 128
     tail_lead: int = None
@@ -183,7 +183,13 @@ class Fit:
 
 
 NIR_FIT = Fit()
-GREEN_FIT = Fit(limit=255, tail_lead=8, tail_weight=5)
+# GREEN_TAIL reset values: weight 80 (5/16) and distance 8
+GREEN_FIT = Fit(limit=255, tail_lead=8, tail_weight=80)
+
+
+def green_fit(weight, distance):
+    """Green fraction rule of a GREEN_TAIL setting (section 5.4)."""
+    return Fit(limit=255, tail_lead=distance, tail_weight=weight)
 
 
 def fit_bins(peak, fit):
@@ -207,7 +213,7 @@ def fraction(filtered, peak, fit):
     q = int(filtered[peak + 1])
     correction = 0
     if fit.tail_lead is not None and peak + fit.tail_lead <= gate - 1:
-        correction = (fit.tail_weight * int(filtered[peak + fit.tail_lead])) >> 4
+        correction = (fit.tail_weight * int(filtered[peak + fit.tail_lead])) >> 8
     numerator = q - a - correction
     denominator = 2 * (2 * p - a - q)
     if denominator <= 0:
@@ -274,7 +280,8 @@ def process(samples, clip, noise, count, settings, figures, table):
     green_thr, nir_thr = thresholds(settings, lane_noise, gain)
     green_offset, nir_offset = settings.lane_offset
     window = settings.surf_window
-    green = surface(green_y, green_thr, lane_clip[0], window, green_offset, GREEN_FIT)
+    green = surface(green_y, green_thr, lane_clip[0], window, green_offset,
+                    green_fit(*settings.green_tail))
     nir = surface(nir_y, np.full(figures.gate, nir_thr), lane_clip[1], window, nir_offset,
                   NIR_FIT)
     return {

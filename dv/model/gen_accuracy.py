@@ -13,6 +13,7 @@ model, and truth.txt with the float64 truth of every shot for accuracy.py.
 """
 
 import argparse
+import dataclasses
 import math
 import sys
 import time
@@ -89,6 +90,7 @@ class Plan:
     weights: tuple
     combine_shift: int
     gain_step: int
+    pulse_sigma: float = None    # samples, in place of the instrument's
 
 
 LARGE_WEIGHTS = (3, 3, 3, 3, 3, 3, 5, 2)
@@ -111,6 +113,11 @@ SCENE = dict(snr=(20.0, 40.0), other_snr=(22.0, 42.0), volume=(0.10, 0.30),
 # cases keep it, as the surface falls back to green when NIR has none.
 CLEAR = dict(SCENE, volume=(0.0, 0.0))
 
+# A wide pulse (sigma 3 samples) on the green lane alone, with its own
+# template, GREEN_TAIL and green offset calibrated from the pulse. A third of
+# the shots are clipped.
+WIDE = dict(pulse_sigma=3.0, clip_share=0.33)
+
 PLANS = {
     "accuracy_large": Plan(seed=40101, lane="nir", **AIRCRAFT, **SCENE),
     "accuracy_small": Plan(seed=40102, lane="nir", **DRONE, **SCENE),
@@ -118,7 +125,21 @@ PLANS = {
     "accuracy_green_small": Plan(seed=40302, lane="green", **DRONE, **SCENE),
     "dr7_symmetric_large": Plan(seed=40201, lane="green", **AIRCRAFT, **CLEAR),
     "dr7_symmetric_small": Plan(seed=40202, lane="green", **DRONE, **CLEAR),
+    "accuracy_wide_clear_large": Plan(seed=40401, lane="green", **AIRCRAFT,
+                                      **dict(CLEAR, **WIDE)),
+    "accuracy_wide_clear_small": Plan(seed=40402, lane="green", **DRONE, **dict(CLEAR, **WIDE)),
+    "accuracy_wide_turbid_large": Plan(seed=40403, lane="green", **AIRCRAFT,
+                                       **dict(SCENE, volume=(0.15, 0.30), **WIDE)),
+    "accuracy_wide_turbid_small": Plan(seed=40404, lane="green", **DRONE,
+                                       **dict(SCENE, volume=(0.15, 0.30), **WIDE)),
 }
+
+
+def instrument_for(plan):
+    instrument = INSTRUMENTS[plan.build]
+    if getattr(plan, "pulse_sigma", None) is not None:
+        instrument = dataclasses.replace(instrument, pulse_sigma=plan.pulse_sigma)
+    return instrument
 
 
 # ------------------------------------------------------------------------------
@@ -188,6 +209,7 @@ class Program:
     table: np.ndarray
     lag: float
     coefficients: np.ndarray
+    tail: tuple = None          # GREEN_TAIL weight, distance and fitted RMS (bins)
 
 
 def program(plan, instrument):
@@ -214,7 +236,15 @@ def program(plan, instrument):
     # lane offsets with the half-bin centre of the symmetric template. The
     # green lane's centre also holds the tail correction of a lone pulse.
     lag = waveforms.t0_lag(instrument, threshold)
-    green_centre = calibration.green_offset(coefficients, green_shift, instrument.pulse_sigma)
+    # A pulse other than the template's gets its own tail setting, and the
+    # green offset follows it
+    tail = None
+    fit = calibration.dsp.GREEN_FIT
+    if getattr(plan, "pulse_sigma", None) is not None:
+        tail = calibration.green_tail(coefficients, green_shift, instrument.pulse_sigma)
+        fit = calibration.dsp.green_fit(tail[0], tail[1])
+    green_centre = calibration.green_offset(coefficients, green_shift, instrument.pulse_sigma,
+                                            fit=fit)
     green_offset = signed16(green_centre - int(round(256.0 * lag)))
     nir_offset = signed16(HALF_BIN - int(round(256.0 * lag)))
     nominal = int(round(instrument.fire_delay + instrument.fire_spread / 2 - lag))
@@ -242,10 +272,12 @@ def program(plan, instrument):
         regs.SURF_WINDOW: SURF_WINDOW,
         regs.LANE_OFFSET: green_offset | nir_offset << 16,
     })
+    if tail is not None:
+        values[regs.GREEN_TAIL] = tail[0] | tail[1] << 16
     for tap in range(TAPS):
         values[regs.COEF_GREEN + 4 * tap] = int(coefficients[tap]) & 0xFFF
         values[regs.COEF_NIR + 4 * tap] = int(coefficients[tap]) & 0xFFF
-    return Program(values, gain_table(figures, plan.gain_step), lag, coefficients)
+    return Program(values, gain_table(figures, plan.gain_step), lag, coefficients, tail)
 
 
 # ------------------------------------------------------------------------------
@@ -345,7 +377,7 @@ def register_program(ops, setting, table):
 
 
 def build_case(name, plan):
-    instrument = INSTRUMENTS[plan.build]
+    instrument = instrument_for(plan)
     figures = regs.FIGURES[plan.build]
     rng = np.random.default_rng(plan.seed)
     setup = program(plan, instrument)
@@ -437,7 +469,7 @@ def bottom_snr(truth, instrument, weights):
 
 
 def write_truth(folder, plan, paired, setup):
-    instrument = INSTRUMENTS[plan.build]
+    instrument = instrument_for(plan)
     channels = [instrument.nir] if plan.lane == "nir" else instrument.green
     lines = [
         f"# {HEADER}",
@@ -445,8 +477,12 @@ def write_truth(folder, plan, paired, setup):
         "# pulse. SNR is the noise-free peak of the return over the standard deviation",
         "# of the noise floor, in dB, on the lane named in LANE (weighted channel sum).",
         f"# T0 lag of the nominal pulse {setup.lag:.6f} samples, corrected by LANE_OFFSET.",
-        "# SEQ SURF_RANGE SURF_SNR_DB LANE BOT_RANGE BOT_SNR_DB FLAGS",
     ]
+    if setup.tail is not None:
+        lines.append(f"# Pulse sigma {instrument.pulse_sigma:g} samples, GREEN_TAIL weight"
+                     f" {setup.tail[0]}/256 and distance {setup.tail[1]} bins (noise-free fit"
+                     f" RMS {setup.tail[2]:.3f} bin).")
+    lines.append("# SEQ SURF_RANGE SURF_SNR_DB LANE BOT_RANGE BOT_SNR_DB FLAGS")
     for seq, truth in paired:
         flags = []
         if any(truth.surface_clipped[c] for c in channels):

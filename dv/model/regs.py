@@ -83,6 +83,7 @@ BOT_CONF_MIN = 0x18C
 SHALLOW_LIMIT = 0x190
 DECAY_STEP = 0x194
 GROUP_INDEX = 0x198
+GREEN_TAIL = 0x19C
 COEF_GREEN = 0x200
 COEF_NIR = 0x280
 GAIN_TABLE = 0x1000
@@ -152,6 +153,7 @@ def setting_table(figures):
         (SHALLOW_LIMIT, "SHALLOW_LIMIT", 0xFF, 3),
         (DECAY_STEP, "DECAY_STEP", 0x3, 0),
         (GROUP_INDEX, "GROUP_INDEX", 0xFFFFFF, 5620480),
+        (GREEN_TAIL, "GREEN_TAIL", 0x1F00FF, 80 | 8 << 16),
     ]
     rows += [(COEF_GREEN + 4 * tap, f"COEF_GREEN[{tap}]", 0xFFF, 0) for tap in range(TAPS)]
     rows += [(COEF_NIR + 4 * tap, f"COEF_NIR[{tap}]", 0xFFF, 0) for tap in range(TAPS)]
@@ -300,6 +302,11 @@ class Settings:
     def lane_offset(self):
         value = self.copy[LANE_OFFSET]
         return signed(value, 16), signed(value >> 16, 16)
+
+    @property
+    def green_tail(self):
+        """Tail weight (Q0.8) and distance in bins of the green fit."""
+        return self.copy[GREEN_TAIL] & 0xFF, self.copy[GREEN_TAIL] >> 16 & 0x1F
 
     @property
     def coef_green(self):

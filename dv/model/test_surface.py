@@ -17,6 +17,7 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import dsp  # noqa: E402
+import regs  # noqa: E402
 from dsp import GREEN_FIT, NIR_FIT  # noqa: E402
 
 GATE = 64
@@ -33,15 +34,16 @@ def lane(values, gate=GATE):
 # Fraction
 # ------------------------------------------------------------------------------
 def test_tail_correction():
-    # a = 600, p = 1000, q = 800, t = y(38) = 160: c = floor(800 / 16) = 50.
+    # GREEN_TAIL at reset: weight 80 (5/16), distance 8.
+    # a = 600, p = 1000, q = 800, t = y(38) = 160: c = floor(80 * 160 / 256) = 50.
     # den = 2 (2000 - 1400) = 1200. Green num = 800 - 600 - 50 = 150, frac =
     # floor(38400 / 1200) = 32. NIR num = 200, frac = floor(51200 / 1200) = 42.
     y = lane({29: 600, 30: 1000, 31: 800, 38: 160})
     assert dsp.fraction(y, 30, GREEN_FIT) == 32
     assert dsp.fraction(y, 30, NIR_FIT) == 42
 
-    # t = -1: c = floor(-5 / 16) = -1, num = 200 + 1 = 201, frac = floor(51456 / 1200) = 42.
-    # t = -17: c = floor(-85 / 16) = -6, num = 206, frac = floor(52736 / 1200) = 43.
+    # t = -1: c = floor(-80 / 256) = -1, num = 200 + 1 = 201, frac = floor(51456 / 1200) = 42.
+    # t = -17: c = floor(-1360 / 256) = -6, num = 206, frac = floor(52736 / 1200) = 43.
     y = lane({29: 600, 30: 1000, 31: 800, 38: -1})
     assert dsp.fraction(y, 30, GREEN_FIT) == 42
     y[38] = -17
@@ -51,6 +53,24 @@ def test_tail_correction():
     # frac = -floor(64000 / 1200) = -53.
     y = lane({29: 800, 30: 1000, 31: 600, 38: 160})
     assert dsp.fraction(y, 30, GREEN_FIT) == -53
+
+
+def test_tail_setting():
+    # Weight 100, distance 11: t = y(41) = 160, c = floor(16000 / 256) = 62,
+    # num = 800 - 600 - 62 = 138, frac = floor(35328 / 1200) = 29. The level
+    # at m + 8 is not read.
+    fit = dsp.green_fit(100, 11)
+    y = lane({29: 600, 30: 1000, 31: 800, 38: 5000, 41: 160})
+    assert dsp.fraction(y, 30, fit) == 29
+    # Weight 255, distance 1: t = q = 800, c = floor(204000 / 256) = 796,
+    # num = 200 - 796 = -596, frac = -min(255, floor(152576 / 1200)) = -127.
+    assert dsp.fraction(y, 30, dsp.green_fit(255, 1)) == -127
+    # Distance 0 reads the peak: c = floor(80 * 1000 / 256) = 312, num = -112,
+    # frac = -floor(28672 / 1200) = -23.
+    assert dsp.fraction(y, 30, dsp.green_fit(80, 0)) == -23
+    # The reset values of GREEN_TAIL give the fixed rule
+    copy = regs.default_copy(regs.FIGURES["small"])
+    assert dsp.green_fit(*regs.Settings(copy, regs.FIGURES["small"]).green_tail) == GREEN_FIT
 
 
 def test_limits():
@@ -96,6 +116,13 @@ def test_edge_bins():
                           (63, True, True)):
         assert dsp.fit_at_edge(m, GATE, NIR_FIT) == nir, (m, "nir")
         assert dsp.fit_at_edge(m, GATE, GREEN_FIT) == green, (m, "green")
+    # Distance 12: m + 12 > S - 13 for m > 39. Distance 0 and 1 read no bin
+    # past m + 1, so the NIR limit holds.
+    for m, green in ((39, False), (40, True)):
+        assert dsp.fit_at_edge(m, GATE, dsp.green_fit(80, 12)) == green, (m, 12)
+    for distance in (0, 1):
+        for m, green in ((50, False), (51, True)):
+            assert dsp.fit_at_edge(m, GATE, dsp.green_fit(80, distance)) == green, (m, distance)
 
 
 def test_surface_edge_flag():
