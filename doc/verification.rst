@@ -677,7 +677,7 @@ that carries the row's new text as the mutated design. Submodules whose
 source is the same file on both sides are black boxes in both, so their
 ports are still compared. Each partition is proved by temporal induction of
 up to 5 steps. A proof that fails, cannot run or does not finish in 600 s
-fails the waiver and the target. The waivers are given in the following
+fails the waiver and the target. The waiver is given in the following
 table.
 
 ====== ======================== ====================== =====================================
@@ -686,12 +686,9 @@ Row    Unit file                eqy job                Reason it is equivalent
 M19    rtl/slr_surf_fit.sv      M19.eqy (632           The lane index is one bit wide, so
                                 partitions, 4 min)     NUM_LANES + 1 and NUM_LANES − 1 are
                                                        the same value
-M28    rtl/slr_range_snell.sv   M28.eqy (22            At a quotient equal to SIN_MAX both
-                                partitions, 18 s)      comparisons select SIN_MAX
 ====== ======================== ====================== =====================================
 
-Both jobs fail, as they must, on the non-equivalent rows of the same units
-(M20 and M29).
+The job fails, as it must, on the non-equivalent row M20 of the same unit.
 
 9 Coverage
 ==========
