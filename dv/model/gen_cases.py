@@ -678,6 +678,59 @@ def case_surf_edge(build, name, seed):
 
 
 # ------------------------------------------------------------------------------
+# green_tail: GREEN_TAIL settings committed shot by shot
+# ------------------------------------------------------------------------------
+def case_green_tail(build, name, seed):
+    scn = Scenario(name, build, 60000, seed)
+    values = profile(build)
+    start = setup(scn, values, gain_table(seed))
+    gate = scn.figures.gate
+    # (weight, distance, surface bin). Green returns over backscatter, so the
+    # tail level is not 0. Distances below 4 put the tail bin in the peak's
+    # own beat or the next, and the last three shots sit on the edge rule
+    # m + d > S - 13 and on the tail bin leaving the gate.
+    plan = [
+        (80, 8, 400.3),
+        (0, 8, 400.3),
+        (255, 1, 401.6),
+        (128, 0, 402.2),
+        (200, 3, 403.8),
+        (44, 14, 404.4),
+        (30, 31, 405.5),
+        (80, 31, gate - 44 + 0.5),
+        (80, 31, gate - 43 + 0.5),
+        (255, 31, gate - 31 + 0.5),
+    ]
+    period = 1500
+    for index, (weight, distance, surface) in enumerate(plan):
+        at = start + period * (index + 1)
+        scn.write(regs.GREEN_TAIL, weight | distance << 16, at=at - 300, resp=regs.OKAY)
+        scn.write(regs.CTRL, regs.CTRL_ENABLE | regs.CTRL_COMMIT, resp=regs.OKAY)
+        scn.read(regs.GREEN_TAIL)
+        wave = Wave(surface=surface, nir=0.0, volume=150.0, decay=30.0)
+        scn.trigger(at, wave)
+
+    def checks(result):
+        shots = result.shots
+        for index, (weight, distance, surface) in enumerate(plan):
+            shot = shots[index]
+            where = f"seq {shot.seq}"
+            green = shot.lanes["green"]
+            require(not shot.flags & FLAG["SURF_NIR"], f"{where}: NIR reported")
+            require(shot.active[regs.GREEN_TAIL] == weight | distance << 16,
+                    f"{where}: GREEN_TAIL not in use")
+            if index >= len(plan) - 3:
+                require(green.peak == int(surface), f"{where}: m {green.peak}")
+            edge = green.peak < 12 or green.peak > gate - 14 or green.peak + distance > gate - 13
+            require(bool(shot.flags & FLAG["SURF_EDGE"]) == edge,
+                    f"{where}: SURF_EDGE {bool(shot.flags & FLAG['SURF_EDGE'])} at m {green.peak}")
+        require(shots[0].lanes["green"].fraction != shots[1].lanes["green"].fraction,
+                "weight 0 gives the fraction of weight 80")
+        require_one_record_per_trigger(result)
+    return complete(scn, checks)
+
+
+# ------------------------------------------------------------------------------
 # start_edge: a green start at the gate's edge under a reported NIR surface
 # ------------------------------------------------------------------------------
 def case_start_edge(build, name, seed):
@@ -1863,6 +1916,7 @@ CASE_TABLE = {
     "bot_edge": case_bot_edge,
     "surf_edge": case_surf_edge,
     "start_edge": case_start_edge,
+    "green_tail": case_green_tail,
 }
 
 # Cases made for one build only
