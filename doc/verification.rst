@@ -475,9 +475,10 @@ segments. Every segment has its own group index, drawn from an equal slice of
 and written to GROUP_INDEX (rounded to Q2.22) by a commit while the block is
 disabled. Every shot draws a true vertical depth, an incidence angle in air
 of 0 to 30 degrees with a random sign, and the bottom return at the two-way
-in-water slant path of that geometry. One shot in ten is at exactly 0 or
-30 degrees and one in ten lies in water of 0.2 to 1.45 m. The shot's nav beat
-carries the beam sine rounded to Q1.15. The waveforms, scenes and detection
+in-water slant path of that geometry. One shot in ten lies within 0.01
+degree of 0 or 30 degrees, and one in ten lies in water of 0.2 to 1.45 m.
+The shot's nav beat carries the beam sine rounded to Q1.15. No angle or
+group index of the cases is held exactly by its code. The waveforms, scenes and detection
 settings are those of the bottom accuracy cases. The case parameters are
 given in the following table.
 
@@ -519,14 +520,14 @@ Case         Records   Worst error,  Worst depth,  Worst offset, Against true   
              with a    codes sent    exact (mm)    exact (mm)    depth (RMS,
              bottom    (mm)                                      information)
 ============ ========= ============= ============= ============= ================ ======
-depth_large  172       0.581         −0.630        +1.065        17.6 mm          Pass
-depth_small  174       0.542         +0.527        −0.606        19.0 mm          Pass
+depth_large  179       0.567         +0.644        +1.156        24.9 mm          Pass
+depth_small  180       0.551         +0.604        +0.854        30.2 mm          Pass
 ============ ========= ============= ============= ============= ================ ======
 
-The records without a bottom (20 and 18) are all shots in water under
-1.3 m, flagged SHALLOW but for one in depth_large. They carry zero depth and
-offset and are not counted, so the measured depths start at 1.4 m (large)
-and 1.3 m (small).
+The records without a bottom (13 and 12) are all shots in water under
+1.31 m, and every one is flagged SHALLOW. They carry zero depth and offset
+and are not counted, so the measured depths start at 1.2 m (large) and
+1.25 m (small).
 
 The range unit's own testbench sweeps the whole range with ``make
 range-accuracy``. ``dv/unit/range/range_reference.py`` writes 2,792 vectors

@@ -51,8 +51,10 @@ GATE_END_CLEARANCE = 24.0
 # Share of shots in water under the 1.5 m shallow limit
 SHALLOW_SHARE = 0.1
 SHALLOW_BAND = (0.2, 1.45)
-# Shots at exactly 0 and 30 degrees, with a random sign for the latter
+# Shots within EDGE_SPAN degrees of 0 and 30 degrees, with a random sign.
+# They stay off the angles whose sines Q1.15 holds exactly (0 and 0.5).
 EDGE_SHARE = 0.1
+EDGE_SPAN = 0.01
 
 
 # ------------------------------------------------------------------------------
@@ -123,9 +125,9 @@ def draw_geometry(plan, rng, group_index):
         depth = rng.uniform(max(plan.depth[0], gen_bottom.SHALLOW_DEPTH), plan.depth[1])
     edge = rng.uniform()
     if edge < EDGE_SHARE / 2:
-        angle = 0.0
+        angle = rng.uniform(0.0, EDGE_SPAN)
     elif edge < EDGE_SHARE:
-        angle = ANGLE_MAX
+        angle = ANGLE_MAX - rng.uniform(0.0, EDGE_SPAN)
     else:
         angle = rng.uniform(0.0, ANGLE_MAX)
     angle *= 1.0 if rng.uniform() < 0.5 else -1.0
