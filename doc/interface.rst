@@ -375,21 +375,27 @@ and otherwise sign(num) × min(*k*, floor(256 \|num\| / den)). The NIR lane
 has *c* = 0 and *k* = 128, as has every other use of this fraction in this
 specification. The green lane has *k* = 255 and the tail correction
 
-    c = floor(5 t / 16)
+    c = floor(u t / 256)
 
-where *t* = *y*\ (*m* + 8) when *m* + 8 ≤ S − 1, and *t* = 0 otherwise. The
-volume backscatter under a green surface return adds a step that rises with
-the surface and pulls the maximum late. The level *t*, eight bins after the
-maximum, measures that step, and *c* removes its slope from *q* − *a*. The
-weight 5/16 suits a template matched to the pulse. The corrected position
-(Q12.8, unsigned) is
+where *u* is the tail weight and *d* the tail distance of ``GREEN_TAIL``
+(section 8.2), and *t* = *y*\ (*m* + *d*) when *m* + *d* ≤ S − 1, and *t* =
+0 otherwise. The volume backscatter under a green surface return adds a step
+that rises with the surface and pulls the maximum late. The level *t*, *d*
+bins after the maximum, measures that step, and *c* removes its slope from
+*q* − *a*. Both depend on the pulse. The reset values (*u* = 80, that is
+5/16, and *d* = 8) suit a pulse of about 2 samples sigma with a template
+matched to it. For another pulse they are found, with the green offset, by
+passing noise-free returns of that pulse, clipped and unclipped, with and
+without backscatter, through this arithmetic and taking the pair with the
+smallest position error. A pulse of 3 samples sigma gives *u* = 44 and *d* =
+14. The corrected position (Q12.8, unsigned) is
 
     pos = clamp(256 m + frac + LANE_OFFSET, 0, 2^20 − 1)
 
 with ``LANE_OFFSET`` the lane's signed Q8.8 offset. A symmetric template of
 24 taps needs an offset of +128 (half a bin) in the NIR lane, and a lane's
 own delay is corrected the same way. The green lane's offset also absorbs
-the correction that the tail of a lone pulse gives at *m* + 8. Both are found
+the correction that the tail of a lone pulse gives at *m* + *d*. Both are found
 by passing a noise-free pulse through this arithmetic.
 
 The width is the number of consecutive bins from *b*\ :sub:`0` with *y* >
@@ -401,9 +407,9 @@ The surface is at the edge when *b*\ :sub:`0` = 0, or when its position
 reads a bin *b* whose filter input (*b* − 11 to *b* + 12, section 5.3) reaches
 outside the gate, that is a bin below 11 or above S − 13. The NIR lane's
 position reads bins *m* − 1 to *m* + 1 and the green lane's reads bins
-*m* − 1 to *m* + 1 and *m* + 8. A surface is therefore at the edge when
-*b*\ :sub:`0` = 0 or *m* < 12, and also when *m* > S − 14 in the NIR lane or
-*m* > S − 21 in the green lane.
+*m* − 1 to *m* + 1 and *m* + *d*. A surface is therefore at the edge when
+*b*\ :sub:`0` = 0 or *m* < 12, and also when *m* > S − 14, or in the green
+lane *m* + *d* > S − 13 (*m* > S − 21 at the reset distance of 8).
 
 The reported surface is the NIR lane's when it has one, otherwise the green
 lane's. The surface range of the record, in samples from the outgoing pulse
@@ -480,6 +486,13 @@ den ≤ 0. Its position is pos\ :sub:`bot` = clamp(256 *m* + frac
 
 where pos\ :sub:`start` is the corrected surface position of the start lane.
 
+A start lane other than the reported lane has no SURF_EDGE of its own. When
+the start lane is the green lane, its surface is at the edge (section 5.4)
+and the NIR surface is reported, the record is flagged START_EDGE, because
+the start position and so the water path carry the error of a fit that
+reads outside the gate. Like SHALLOW, the flag describes the start and is
+set with or without a bottom.
+
 The fit reads the residual in bins *m* − 1 to *m* + 1, and *y*\ (*b*) is
 filtered from input bins *b* − 11 to *b* + 12 (section 5.3). Near the gate's
 ends part of that support is the zero outside the gate, so a return
@@ -492,27 +505,47 @@ pulled inward. The bottom is therefore flagged BOT_EDGE when *m* ≤ 11 or
 
 The depth and the horizontal offset follow from the water path *W*, the beam
 sine σ of the shot's nav beat (signed Q1.15, section 7) and ``GROUP_INDEX``
-*n* (Q2.14). The in-water sine and cosine (Q1.15) are
+*n* (Q2.22). The in-water sine and cosine (Q1.18) are
 
-    sin\ :sub:`w` = min(32767, floor((32768 \|σ\| + n) / (2n)))
+    sin\ :sub:`w` = min(262143, floor((2^26 \|σ\| + n) / (2n)))
 
-    cos\ :sub:`w` = floor((isqrt(2^32 − 4 sin\ :sub:`w`\ ^2) + 1) / 2)
+    cos\ :sub:`w` = floor((isqrt(2^38 − 4 sin\ :sub:`w`\ ^2) + 1) / 2)
 
-both rounded to nearest, because truncating both loses up to 2.4 mm at 60 m.
-``isqrt`` is the integer square root (floor).
-
-and the path length in millimetres (Q.8) is *P* = floor(*W* × 1,598,893 /
-*n*), where 1,598,893 is round(2^14 × *c* / (2 × 1.536 GHz)) with *c* in
+both rounded to nearest. ``isqrt`` is the integer square root (floor). The
+path length in millimetres (Q.8) is *P* = floor(*W* × 409,316,608 / *n*),
+where 409,316,608 is 2^8 × round(2^14 × *c* / (2 × 1.536 GHz)) with *c* in
 millimetres per second. Then
 
-    depth_mm = min(65535, floor((P × cos\ :sub:`w` + 2^22) / 2^23))
+    depth_mm = min(65535, floor((P × cos\ :sub:`w` + 2^25) / 2^26))
 
-    horiz_mm = sign(σ) × min(32767, floor((P × sin\ :sub:`w` + 2^22) / 2^23))
+    horiz_mm = sign(σ) × min(32767, floor((P × sin\ :sub:`w` + 2^25) / 2^26))
 
 A record without a bottom has both fields 0. The slant range to the surface
 is carried in samples (SURF_RANGE, section 5.4), because the record has no
 room for a second copy in millimetres. One sample of two-way range in air is
 *c* / (2 × 1.536 GHz) = 97.589 mm.
+
+The depth and offset must lie within 2 mm of float64 computed from *W*, the
+exact incidence angle and the exact group index, over 0 to 30 degrees,
+*n* = 1.33 to 1.36 and depths to 60 m. The longest path of that range is
+64.7 m (60 m at 30 degrees, *n* = 1.33), where the terms of the error
+budget reach the bounds given in the following table.
+
+=============================================== =========== ===========
+Term                                            Depth (mm)  Offset (mm)
+=============================================== =========== ===========
+Rounding of the result to whole millimetres     0.50        0.50
+Beam sine rounded to Q1.15 (nav beat)           0.30        0.74
+Group index rounded to Q2.22                    0.01        0.01
+sin\ :sub:`w` rounded to Q1.18                  0.05        0.12
+cos\ :sub:`w` rounded to Q1.18                  0.12        −
+Path constant and *P* (Q.8)                     0.03        0.03
+Sum of the bounds                               1.01        1.40
+=============================================== =========== ===========
+
+The bounds do not meet at one point, so the worst errors measured by ``make
+range-accuracy`` lie below the sums. The beam sine keeps its 16 bits in the
+nav beat, because its share stays within the budget.
 
 5.7 Gate tracker
 ----------------
@@ -588,7 +621,8 @@ Bit  Name              Set when
 12   SATURATED         An accumulator sum reached its limit
 13   LOST              LOST is not 0
 14   FINAL             *k* = *N* − 1: the record holds the sequence's sum
-15   (reserved)        0
+15   START_EDGE        The bottom search starts from the green surface, which is at the
+                       gate's edge, while the NIR surface is reported (section 5.5)
 ==== ================= =========================================================
 
 Flags 7 to 10 describe the shot of the record, that is the last shot for an
@@ -692,7 +726,9 @@ Offset          Name                Access Fields (default)
 0x18C           BOT_CONF_MIN        RW     [4:0] (0)
 0x190           SHALLOW_LIMIT       RW     [7:0] bins (3)
 0x194           DECAY_STEP          RW     [1:0] log2 bins per decay-table entry (0)
-0x198           GROUP_INDEX         RW     [15:0] Q2.14 (21955, that is 1.34)
+0x198           GROUP_INDEX         RW     [23:0] Q2.22 (5,620,480, that is 1.34)
+0x19C           GREEN_TAIL          RW     [7:0] tail weight *u*, unsigned Q0.8 (80, that is 5/16),
+                                           [20:16] tail distance *d* in bins (8)
 0x200 + 4t      COEF_GREEN[t]       RW     [11:0] signed, t = 0 to 23 (0)
 0x280 + 4t      COEF_NIR[t]         RW     [11:0] signed, t = 0 to 23 (0)
 0x300           CNT_TRIGGERS        RO     Accepted triggers
@@ -811,8 +847,8 @@ Gate too early                        Deferred by whole cycles                  
 Trigger edge missing on a channel     Shot proceeds                               TRIG_SKEW
 Sample valid low                      Sample replaced by 0                        SAMPLE_INVALID
 Clipped samples in the surface return Fit on the filtered plateau                 SURF_CLIPPED
-A fit that reads filter outputs whose Reported and flagged (sections 5.4 and 5.5)  SURF_EDGE, BOT_EDGE
-input leaves the gate
+A fit that reads filter outputs whose Reported and flagged (sections 5.4 and 5.5)  SURF_EDGE, BOT_EDGE,
+input leaves the gate                                                             START_EDGE
 Merged surface and bottom             Bottom marked merged                        SHALLOW
 No nav beat with the shot's tag       Latest beam sine used                       NAV_STALE
 Accumulator sum at its limit          Sum held                                    SATURATED

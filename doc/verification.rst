@@ -166,6 +166,23 @@ cases) are measured by ``make accuracy`` on the committed accuracy cases one
 by one and on generated sets taken case by case together. Every target
 applies to each build on its own.
 
+Four committed cases measure the green lane with a pulse wider than the
+test template (sigma 3 samples), written by ``dv/model/gen_accuracy.py``:
+accuracy_wide_clear_large and accuracy_wide_clear_small without volume
+backscatter, and accuracy_wide_turbid_large and accuracy_wide_turbid_small
+with backscatter of 0.15 to 0.30 of the surface level. The NIR channel is
+disabled, a third of the shots are clipped, and each case has its own
+matched template. The generator fits GREEN_TAIL to the pulse with
+``calibration.green_tail()``: noise-free returns at 16 sub-bin phases,
+unclipped and clipped at 1.1, 1.5 and 2 times the clip level, without
+backscatter and with 0.1 to 0.3 of it at 1/e lengths of 20 to 60 samples,
+are filtered and fitted for every distance from 4 to 20 bins and every
+weight, and the pair with the smallest RMS position error is taken, after
+the mean error of the lone unclipped pulse, which the green offset absorbs.
+The green offset is then found with that setting. The pulse of sigma 3
+gives a weight of 44/256 at a distance of 14 bins, with 0.144 bin RMS over
+the noise-free returns.
+
 4.1 Generated Sets
 ------------------
 
@@ -455,12 +472,13 @@ by ``make depth-accuracy``. ``dv/model/gen_depth.py`` writes depth_large and
 depth_small into ``build/cases``. Each runs 192 single-shot sequences in six
 segments. Every segment has its own group index, drawn from an equal slice of
 1.33 to 1.36 with the two ends of the range in the first and last segments,
-and written to GROUP_INDEX (rounded to Q2.14) by a commit while the block is
+and written to GROUP_INDEX (rounded to Q2.22) by a commit while the block is
 disabled. Every shot draws a true vertical depth, an incidence angle in air
 of 0 to 30 degrees with a random sign, and the bottom return at the two-way
-in-water slant path of that geometry. One shot in ten is at exactly 0 or
-30 degrees and one in ten lies in water of 0.2 to 1.45 m. The shot's nav beat
-carries the beam sine rounded to Q1.15. The waveforms, scenes and detection
+in-water slant path of that geometry. One shot in ten lies within 0.01
+degree of 0 or 30 degrees, and one in ten lies in water of 0.2 to 1.45 m.
+The shot's nav beat carries the beam sine rounded to Q1.15. No angle or
+group index of the cases is held exactly by its code. The waveforms, scenes and detection
 settings are those of the bottom accuracy cases. The case parameters are
 given in the following table.
 
@@ -502,20 +520,33 @@ Case         Records   Worst error,  Worst depth,  Worst offset, Against true   
              with a    codes sent    exact (mm)    exact (mm)    depth (RMS,
              bottom    (mm)                                      information)
 ============ ========= ============= ============= ============= ================ ======
-depth_large  172       1.203         +1.906        −1.469        17.6 mm          Pass
-depth_small  174       1.127         −1.346        −1.276        19.0 mm          Pass
+depth_large  179       0.567         +0.644        +1.156        24.9 mm          Pass
+depth_small  180       0.551         +0.604        +0.854        30.2 mm          Pass
 ============ ========= ============= ============= ============= ================ ======
 
-The margin against the exact geometry is small. Of an earlier worst offset
-of depth_large (−2.098 mm at 57.4 m, 30 degrees, *n* = 1.34878, before the
-green lane offset moved the water paths), 0.87 mm came from rounding the
-group index to Q2.14 and 1.23 mm from the arithmetic of section 5.6 of the
-interface specification. The records without a bottom (20 and 18) are all
-shots in water under 1.3 m, flagged SHALLOW but for one in depth_large. They
-carry zero depth and offset and are not counted, so the measured depths
-start at 1.4 m (large) and 1.3 m (small). The range unit's own testbench
-also measures the arithmetic alone over its vector set (``make
-range-accuracy``).
+The records without a bottom (13 and 12) are all shots in water under
+1.31 m, and every one is flagged SHALLOW. They carry zero depth and offset
+and are not counted, so the measured depths start at 1.2 m (large) and
+1.25 m (small).
+
+The range unit's own testbench sweeps the whole range with ``make
+range-accuracy``. ``dv/unit/range/range_reference.py`` writes 2,792 vectors
+into ``dv/tests/cases/range_vectors``: a grid of 16 incidence angles from 0
+to 30 degrees, 8 group indices from 1.33 to 1.36 and 14 depths from 0 to
+60 m, and 1,000 points drawn from a fixed seed over the same ranges. The
+grid holds values that no code holds exactly (for example 1.3371 and 17.31
+degrees). Each vector carries the codes sent (BEAM_SINE rounded to Q1.15,
+GROUP_INDEX rounded to Q2.22) and the float64 depth and offset from the
+exact angle and index, and the test fails when either field of any vector
+lies more than 2 mm from them. The results of ``make range-accuracy`` are
+given in the following table.
+
+=============== ========== ====================================================
+Field           Worst (mm) Vector
+=============== ========== ====================================================
+Depth           0.800      *W* = 226,121, σ = 15,131, *n* = 5,662,310 (60.0 m)
+Offset          1.244      *W* = 201,895, σ = 7,177, *n* = 5,660,699 (9.3 m)
+=============== ========== ====================================================
 
 7 Formal Proofs
 ===============
@@ -647,7 +678,7 @@ that carries the row's new text as the mutated design. Submodules whose
 source is the same file on both sides are black boxes in both, so their
 ports are still compared. Each partition is proved by temporal induction of
 up to 5 steps. A proof that fails, cannot run or does not finish in 600 s
-fails the waiver and the target. The waivers are given in the following
+fails the waiver and the target. The waiver is given in the following
 table.
 
 ====== ======================== ====================== =====================================
@@ -656,12 +687,9 @@ Row    Unit file                eqy job                Reason it is equivalent
 M19    rtl/slr_surf_fit.sv      M19.eqy (632           The lane index is one bit wide, so
                                 partitions, 4 min)     NUM_LANES + 1 and NUM_LANES − 1 are
                                                        the same value
-M28    rtl/slr_range_snell.sv   M28.eqy (22            At a quotient equal to SIN_MAX both
-                                partitions, 18 s)      comparisons select SIN_MAX
 ====== ======================== ====================== =====================================
 
-Both jobs fail, as they must, on the non-equivalent rows of the same units
-(M20 and M29).
+The job fails, as it must, on the non-equivalent row M20 of the same unit.
 
 9 Coverage
 ==========

@@ -678,6 +678,101 @@ def case_surf_edge(build, name, seed):
 
 
 # ------------------------------------------------------------------------------
+# green_tail: GREEN_TAIL settings committed shot by shot
+# ------------------------------------------------------------------------------
+def case_green_tail(build, name, seed):
+    scn = Scenario(name, build, 60000, seed)
+    values = profile(build)
+    start = setup(scn, values, gain_table(seed))
+    gate = scn.figures.gate
+    # (weight, distance, surface bin). Green returns over backscatter, so the
+    # tail level is not 0. Distances below 4 put the tail bin in the peak's
+    # own beat or the next, and the last three shots sit on the edge rule
+    # m + d > S - 13 and on the tail bin leaving the gate.
+    plan = [
+        (80, 8, 400.3),
+        (0, 8, 400.3),
+        (255, 1, 401.6),
+        (128, 0, 402.2),
+        (200, 3, 403.8),
+        (44, 14, 404.4),
+        (30, 31, 405.5),
+        (80, 31, gate - 44 + 0.5),
+        (80, 31, gate - 43 + 0.5),
+        (255, 31, gate - 31 + 0.5),
+    ]
+    period = 1500
+    for index, (weight, distance, surface) in enumerate(plan):
+        at = start + period * (index + 1)
+        scn.write(regs.GREEN_TAIL, weight | distance << 16, at=at - 300, resp=regs.OKAY)
+        scn.write(regs.CTRL, regs.CTRL_ENABLE | regs.CTRL_COMMIT, resp=regs.OKAY)
+        scn.read(regs.GREEN_TAIL)
+        wave = Wave(surface=surface, nir=0.0, volume=150.0, decay=30.0)
+        scn.trigger(at, wave)
+
+    def checks(result):
+        shots = result.shots
+        for index, (weight, distance, surface) in enumerate(plan):
+            shot = shots[index]
+            where = f"seq {shot.seq}"
+            green = shot.lanes["green"]
+            require(not shot.flags & FLAG["SURF_NIR"], f"{where}: NIR reported")
+            require(shot.active[regs.GREEN_TAIL] == weight | distance << 16,
+                    f"{where}: GREEN_TAIL not in use")
+            if index >= len(plan) - 3:
+                require(green.peak == int(surface), f"{where}: m {green.peak}")
+            edge = green.peak < 12 or green.peak > gate - 14 or green.peak + distance > gate - 13
+            require(bool(shot.flags & FLAG["SURF_EDGE"]) == edge,
+                    f"{where}: SURF_EDGE {bool(shot.flags & FLAG['SURF_EDGE'])} at m {green.peak}")
+        require(shots[0].lanes["green"].fraction != shots[1].lanes["green"].fraction,
+                "weight 0 gives the fraction of weight 80")
+        require_one_record_per_trigger(result)
+    return complete(scn, checks)
+
+
+# ------------------------------------------------------------------------------
+# start_edge: a green start at the gate's edge under a reported NIR surface
+# ------------------------------------------------------------------------------
+def case_start_edge(build, name, seed):
+    scn = Scenario(name, build, 60000, seed)
+    values = profile(build)
+    start = setup(scn, values, gain_table(seed))
+    # (green surface bin, NIR bins after it, START_EDGE). The NIR return far
+    # behind the green one decides more than 16 bins later, so the start comes
+    # from the green surface while the NIR surface is reported.
+    plan = [
+        (5.5, 70.0, True),
+        (-1.0, 70.0, True),
+        (11.5, 60.0, True),
+        (12.5, 60.0, False),
+        (40.5, 70.0, False),
+        # NIR close behind: the start comes from NIR, whose surface is inner
+        (5.5, 10.0, False),
+    ]
+    for index, (surface, shift, _) in enumerate(plan):
+        wave = Wave(surface=surface, nir_shift=shift, bottom=120.0, bottom_amp=300.0)
+        scn.trigger(start + 1000 * index, wave)
+
+    def checks(result):
+        shots = result.shots
+        for index, (_, _, flagged) in enumerate(plan):
+            shot = shots[index]
+            where = f"seq {shot.seq}"
+            green = shot.lanes["green"]
+            require(shot.flags & FLAG["SURF_NIR"], f"{where}: NIR not reported")
+            require(not shot.flags & FLAG["SURF_EDGE"], f"{where}: NIR surface at the edge")
+            require(green.found, f"{where}: no green surface")
+            start_lane = "nir" if index == len(plan) - 1 else "green"
+            require(shot.bottom.start_lane == start_lane,
+                    f"{where}: start lane {shot.bottom.start_lane}")
+            require(bool(shot.flags & FLAG["START_EDGE"]) == flagged,
+                    f"{where}: START_EDGE {bool(shot.flags & FLAG['START_EDGE'])}")
+            require(green.edge == (index < 3 or index == 5), f"{where}: green edge {green.edge}")
+        require_one_record_per_trigger(result)
+    return complete(scn, checks)
+
+
+# ------------------------------------------------------------------------------
 # reset_mid: reset with records in the queue and shots in flight
 # ------------------------------------------------------------------------------
 def case_reset_mid(build, name, seed):
@@ -1332,7 +1427,7 @@ def smooth_gain(seed):
 
 def water_depth_mm(water_path, sine, group_index):
     """Float64 depth of a fixed-point water path (section 5.6)."""
-    n = group_index / 16384
+    n = group_index / (1 << 22)
     path = water_path / 256 * SAMPLE_MM / n
     sin_water = abs(sine) / 32768 / n
     return path * math.sqrt(1.0 - sin_water ** 2), math.copysign(path * sin_water, sine)
@@ -1820,6 +1915,8 @@ CASE_TABLE = {
     "tracker_n4": case_tracker_n4,
     "bot_edge": case_bot_edge,
     "surf_edge": case_surf_edge,
+    "start_edge": case_start_edge,
+    "green_tail": case_green_tail,
 }
 
 # Cases made for one build only
