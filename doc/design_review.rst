@@ -101,7 +101,7 @@ DR-17  Medium   A surface within 12 bins of either end of the SURF_EDGE is set w
                 zeros outside it, with SURF_EDGE clear.       (section 5.4).
 DR-18  High     Clipped green surface of a wide pulse (sigma  The tail weight and distance are settings     ``accuracy_wide_*`` (clipped shots,
                 3, peak three times the clip level) with a    (GREEN_TAIL, sections 5.4 and 8.2), fitted    ``make accuracy``), ``accuracy_green_*``
-                faint bottom and no NIR surface. The flat top to the pulse with clipped returns included.  ``green_tail_*``
+                faint bottom and no NIR surface. The flat top to the pulse with clipped returns included.   ``green_tail_*``
                 makes the denominator small while the tail    For sigma 3 (weight 44/256, distance 14) the
                 level is large, so the corrected fraction     clipped shots of the wide cases read 0.04 to
                 reaches -255 and the surface is up to one bin 0.07 sample RMS in clear water, 0.07 and
