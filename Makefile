@@ -122,17 +122,29 @@ test-verilator:
 
 # Accuracy targets of the committed accuracy cases and of the generated sets,
 # measured against the waveform truth from the records that their tests dump.
-# Old record dumps are removed first so that a failed run cannot reuse them. A
-# missed target fails unless it is listed in dv/tests/known_issues.txt, and the
-# report ends with N passed, N failed.
+# With TEST_RUN_ID naming an earlier make test, as in CI, the records of that
+# run are measured and nothing is simulated again; without it the cases run
+# here first under a run id of their own. Nothing is measured unless every dump
+# carries the stamp of a passing run of that id, so a failed run, a missing
+# dump or one left from an older run fails. A missed target fails unless it is
+# listed in dv/tests/known_issues.txt, and the report ends with N passed, N
+# failed.
 ACCURACY_REPORT := $(PYTHON) dv/model/accuracy_report.py
+RUN_TESTS       := $(PYTHON) dv/scripts/run_tests.py --sim $(SIM)
 
 accuracy: cases
-	$(ACCURACY_REPORT) --clean
 	status=0; \
-	$(PYTHON) dv/scripts/run_tests.py --sim $(SIM) -j $(JOBS) \
-	  --filter "$$($(ACCURACY_REPORT) --tests)" || status=1; \
-	$(ACCURACY_REPORT) || status=1; \
+	tests="$$($(ACCURACY_REPORT) --tests)"; \
+	run="$${TEST_RUN_ID:-}"; \
+	if [ -z "$$run" ]; then \
+	  run=accuracy-$$(date +%Y%m%dT%H%M%S)-$$$$; \
+	  $(RUN_TESTS) -j $(JOBS) --run-id "$$run" --filter "$$tests" || status=1; \
+	fi; \
+	if $(RUN_TESTS) --records-of "$$run" --filter "$$tests"; then \
+	  $(ACCURACY_REPORT) || status=1; \
+	else \
+	  status=1; \
+	fi; \
 	exit $$status
 
 # Depth and horizontal offset against float64 over the vector set of the range
@@ -150,27 +162,37 @@ range-accuracy: cases
 # Depth and horizontal offset of the depth cases' records against float64 from
 # each record's own water path, with the codes sent at the ports and with the
 # exact geometry. A case fails above 2 mm, from the exact geometry only unless
-# CASE_float64 is listed in dv/tests/known_issues.txt. Old record dumps are
-# removed first so that a failed run cannot reuse them.
+# CASE_float64 is listed in dv/tests/known_issues.txt. The records are taken
+# from the run that TEST_RUN_ID names, or from a run of the two cases here, as
+# in the accuracy target, and no case is measured unless every dump carries
+# the stamp of a passing run.
 DEPTH_CASES := depth_large depth_small
+DEPTH_TESTS := ^($(subst $(SPACE),|,$(DEPTH_CASES)))$$
 
 .PHONY: depth-accuracy
 depth-accuracy: cases
-	rm -f $(DEPTH_CASES:%=$(BUILD_DIR)/sim/%.records)
 	passed=0; failed=0; known=0; \
-	$(PYTHON) dv/scripts/run_tests.py --sim $(SIM) -j $(JOBS) \
-	  --filter '^($(subst $(SPACE),|,$(DEPTH_CASES)))$$' --no-known-issues || failed=$$((failed + 1)); \
-	for case in $(DEPTH_CASES); do \
-	  echo "=== $$case"; \
-	  status=0; \
-	  $(PYTHON) dv/model/depth_accuracy.py $(BUILD_DIR)/sim/$$case.records \
-	    $(CASE_DIR)/$$case/truth.txt --known $${case}_float64 || status=$$?; \
-	  case $$status in \
-	    0) passed=$$((passed + 1)) ;; \
-	    3) known=$$((known + 1)) ;; \
-	    *) failed=$$((failed + 1)) ;; \
-	  esac; \
-	done; \
+	run="$${TEST_RUN_ID:-}"; \
+	if [ -z "$$run" ]; then \
+	  run=depth-$$(date +%Y%m%dT%H%M%S)-$$$$; \
+	  $(RUN_TESTS) -j $(JOBS) --run-id "$$run" --filter '$(DEPTH_TESTS)' \
+	    --no-known-issues || failed=$$((failed + 1)); \
+	fi; \
+	if $(RUN_TESTS) --records-of "$$run" --filter '$(DEPTH_TESTS)'; then \
+	  for case in $(DEPTH_CASES); do \
+	    echo "=== $$case"; \
+	    status=0; \
+	    $(PYTHON) dv/model/depth_accuracy.py $(BUILD_DIR)/sim/$$case.records \
+	      $(CASE_DIR)/$$case/truth.txt --known $${case}_float64 || status=$$?; \
+	    case $$status in \
+	      0) passed=$$((passed + 1)) ;; \
+	      3) known=$$((known + 1)) ;; \
+	      *) failed=$$((failed + 1)) ;; \
+	    esac; \
+	  done; \
+	else \
+	  failed=$$((failed + $(words $(DEPTH_CASES)))); \
+	fi; \
 	echo "known issues: $$known (listed)"; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0

@@ -292,7 +292,28 @@ input        The record dumps and truth files of the         None
 For example, ``set_bottom_large_false`` is the false-bottom target of the
 large bottom set. A missed target fails ``make accuracy`` unless its name is
 listed in ``dv/tests/known_issues.txt``, and the report ends with ``N
-passed, N failed``. ``.ci/run`` runs ``make accuracy`` after ``make test``.
+passed, N failed``. ``.ci/run`` runs ``make accuracy`` after ``make test``
+on the records of that test run (section 4.4).
+
+4.4 Record Dumps
+----------------
+
+Every test with ``+record_dump`` is an ordinary test of ``make test``, so
+each case is simulated once and its records are measured from that run. The
+test runner removes a test's dump before the test starts and afterwards
+writes a stamp beside it (``CASE.records.run``) with the run id, the
+simulator, the test and whether the test passed. The run id is taken from
+``TEST_RUN_ID``, which ``.ci/run`` sets once for all its targets, or made up
+of the time and the process.
+
+With ``TEST_RUN_ID`` set, ``make accuracy`` and ``make depth-accuracy``
+simulate nothing and measure the dumps of that run. Without it they first run
+their own cases under a new run id, as a check on its own. Either way
+``run_tests.py --records-of`` then checks every dump that the target reads,
+and the target fails if a stamp is missing, names another run or simulator,
+records a failed test, or does not match the dump's size and time. A dump
+left from an older run or by a failed or killed test is therefore never
+measured.
 
 The set tests carry the word ``nocoverage`` in the test list, which leaves
 them out of ``make coverage``. Run in Verilator with line, branch and
@@ -494,8 +515,9 @@ of the waveform is printed for information only, because it contains the
 range error of the detectors. A miss from the codes sent always fails. A
 miss from the exact geometry fails unless *case*\ ``_float64`` is listed in
 ``dv/tests/known_issues.txt``. The target ends with ``N passed, N failed``,
-and ``.ci/run`` runs it after ``make test``. The results of ``make
-depth-accuracy`` are given in the following table.
+and ``.ci/run`` runs it after ``make test`` on the dumps of that run, checked
+as in section 4.4. The results of ``make depth-accuracy`` are given in the
+following table.
 
 ============ ========= ============= ============= ============= ================ ======
 Case         Records   Worst error,  Worst depth,  Worst offset, Against true     Result

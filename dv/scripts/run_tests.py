@@ -6,6 +6,7 @@
 import argparse
 import concurrent.futures
 import configparser
+import json
 import os
 import re
 import shlex
@@ -28,6 +29,10 @@ COVERAGE_DIR = ROOT / "build" / "cov"
 BUILDS = ("large", "small", "reduced", "none")
 SIM_FILE_LIST = "rtl/slr_sim.f"
 DEFAULT_DUT = "slr_top"
+
+RUN_ID_VARIABLE = "TEST_RUN_ID"
+RECORD_DUMP = "+record_dump="
+STAMP_SUFFIX = ".run"
 
 PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$", re.MULTILINE)
 FAIL_LINE = re.compile(r"^\s*TEST FAILED\b", re.MULTILINE)
@@ -66,6 +71,14 @@ class Test:
     duts: list
     smoke: bool
     coverage: bool = True
+
+
+def record_dump(test):
+    """The record dump that the test writes, or None."""
+    for plusarg in test.plusargs:
+        if plusarg.startswith(RECORD_DUMP):
+            return ROOT / plusarg[len(RECORD_DUMP):]
+    return None
 
 
 def parse_seeds(text, where):
@@ -381,14 +394,75 @@ def judge(simulator, status, log_path, timeout):
     return ""
 
 
-def run_test(simulator, test, seed, timeout):
+def run_test(simulator, test, seed, timeout, run_id):
     work = test.bench.work_dir(simulator)
     log_path = work / "logs" / f"{test.name}.{seed}.log"
+    dump = record_dump(test)
+    if dump:
+        stamp = dump.with_name(dump.name + STAMP_SUFFIX)
+        stamp.unlink(missing_ok=True)
+        dump.unlink(missing_ok=True)
     start = time.monotonic()
     status = execute(simulator.run_command(test.bench, work, test, seed), log_path, timeout)
     reason = judge(simulator, status, log_path, timeout)
     reason = simulator.check_run(test, seed, not reason) or reason
+    if dump:
+        write_stamp(stamp, dump, run_id, simulator, test, seed, not reason)
     return Outcome(test, seed, not reason, reason, log_path, time.monotonic() - start)
+
+
+# ------------------------------------------------------------------------------
+# Record dumps
+# ------------------------------------------------------------------------------
+# Each record dump gets a stamp beside it that names the run, the simulator and
+# the result of the test that wrote it. The dump and its stamp are removed
+# before every run, so a dump that a failed or killed run did not write cannot
+# stand in for it.
+def write_stamp(stamp, dump, run_id, simulator, test, seed, passed):
+    fields = {"run": run_id, "simulator": simulator.name, "test": test.name, "seed": seed,
+              "passed": passed, "bytes": dump.stat().st_size if dump.is_file() else None}
+    stamp.parent.mkdir(parents=True, exist_ok=True)
+    stamp.write_text(json.dumps(fields) + "\n")
+
+
+def stamp_problem(test, run_id, simulator):
+    """Returns None when the test's dump was written by a passing run of run_id."""
+    dump = record_dump(test)
+    stamp = dump.with_name(dump.name + STAMP_SUFFIX)
+    if not stamp.is_file():
+        return f"no stamp {stamp.relative_to(ROOT)}"
+    try:
+        fields = json.loads(stamp.read_text())
+    except json.JSONDecodeError as error:
+        return f"stamp {stamp.relative_to(ROOT)} is not readable: {error}"
+    if fields.get("run") != run_id:
+        return f"written by run {fields.get('run')}, not {run_id}"
+    if fields.get("simulator") != simulator.name or fields.get("test") != test.name:
+        return f"written by {fields.get('test')} in {fields.get('simulator')}"
+    if fields.get("passed") is not True:
+        return "the run that wrote it failed"
+    if not dump.is_file():
+        return f"{dump.relative_to(ROOT)} is missing"
+    if dump.stat().st_size != fields.get("bytes") or dump.stat().st_mtime > stamp.stat().st_mtime:
+        return f"{dump.relative_to(ROOT)} changed after its run"
+    return None
+
+
+def check_records(selected, run_id, simulator):
+    """Checks the stamps of the selected tests' dumps; simulates nothing."""
+    dumping = [test for test in selected if record_dump(test)]
+    if not dumping:
+        print("error: no selected test dumps records", file=sys.stderr)
+        return 1
+    bad = 0
+    for test in dumping:
+        problem = stamp_problem(test, run_id, simulator)
+        if problem:
+            bad += 1
+            print(f"FAIL  records of {test.name}: {problem}", flush=True)
+    print(f"record dumps from passing runs of {run_id}: {len(dumping) - bad} of {len(dumping)}")
+    print(f"{len(dumping) - bad} passed, {bad} failed")
+    return 1 if bad else 0
 
 
 # ------------------------------------------------------------------------------
@@ -412,6 +486,13 @@ def parse_arguments(available):
                         help="wall-clock limit of one run in seconds (default 1800)")
     parser.add_argument("--compile-timeout", type=float, default=3600.0,
                         help="wall-clock limit of one compile in seconds (default 3600)")
+    parser.add_argument("--run-id", default=os.environ.get(RUN_ID_VARIABLE) or
+                        f"{time.strftime('%Y%m%dT%H%M%S')}-{os.getpid()}",
+                        help="name of this run in the stamps of its record dumps "
+                             f"(default ${RUN_ID_VARIABLE}, else the time and process)")
+    parser.add_argument("--records-of", metavar="RUN_ID",
+                        help="simulate nothing; check that the record dump of every selected "
+                             "test was written by a passing run of RUN_ID in this simulator")
     parser.add_argument("--testlist", type=Path, default=TESTLIST)
     parser.add_argument("--known-issues", type=Path, default=KNOWN_ISSUES)
     parser.add_argument("--no-known-issues", action="store_true",
@@ -424,6 +505,8 @@ def parse_arguments(available):
     arguments = parser.parse_args()
     if arguments.coverage and arguments.sim != "verilator":
         parser.error("--coverage needs --sim verilator")
+    if arguments.records_of is not None and not arguments.records_of:
+        parser.error("--records-of needs a run id")
     return arguments
 
 
@@ -465,9 +548,12 @@ def main():
         print(f"error: no test selected from {arguments.testlist}", file=sys.stderr)
         print("0 passed, 1 failed")
         return 1
+    if arguments.records_of:
+        return check_records(selected, arguments.records_of, simulator)
 
     if arguments.coverage:
         simulator.clear()
+    print(f"run id {arguments.run_id}", flush=True)
 
     jobs = max(1, arguments.jobs)
     print_lock = threading.Lock()
@@ -501,6 +587,10 @@ def main():
                 problem = f"module {', '.join(absent)} for the random start state is not in the sources"
         for seed in test.seeds[:1] if arguments.first_seed else test.seeds:
             if problem:
+                dump = record_dump(test)
+                if dump:
+                    dump.with_name(dump.name + STAMP_SUFFIX).unlink(missing_ok=True)
+                    dump.unlink(missing_ok=True)
                 outcome = Outcome(test, seed, False, problem,
                                   test.bench.work_dir(simulator) / "compile.log")
                 outcome.listed = test.name in known
@@ -510,7 +600,8 @@ def main():
                 runs.append((test, seed))
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [pool.submit(run_test, simulator, test, seed, arguments.timeout)
+        futures = [pool.submit(run_test, simulator, test, seed, arguments.timeout,
+                               arguments.run_id)
                    for test, seed in runs]
         for future in concurrent.futures.as_completed(futures):
             outcome = future.result()
