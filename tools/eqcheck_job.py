@@ -13,6 +13,41 @@ def quoted(items):
     return "[" + ", ".join(f"'{item}'" for item in items) + "]"
 
 
+def write_job(folder, top, clock, libraries, threads, wall, hints=True):
+    """Writes folder/job.yaml; the inputs lie in folder/in. Returns a problem or None."""
+    inputs = folder / "in"
+    needed = ["ref.v", "ref.v.boxes", "net.v"] + (["stages"] if hints else [])
+    for name in needed:
+        if not (inputs / name).exists():
+            return f"{inputs / name} is missing"
+
+    # Synthesis merges and copies registers, so they cannot be paired one to
+    # one. Mode replace frees them, and the stages of the synthesis, where
+    # given, guide the search.
+    lines = [
+        "input_paths:",
+        "  - ['in/ref.v', 'in/ref.v.boxes']",
+        "  - ['in/net.v', 'in/ref.v.boxes']",
+        f"verilog_design1_top: '{top}'",
+        f"verilog_design2_top: '{top}'",
+        f"liberty_files: {quoted(libraries)}",
+        "mode: replace",
+        "golden_x: free",
+        "coarse_cells: true",
+        f"clock: ['{clock}']",
+    ]
+    if hints:
+        lines.append("hints: ['in/stages']")
+    lines += [
+        f"threads: {threads}",
+        f"budget_wall_s: {wall}",
+        "report_json: 'report.json'",
+        "log_file: 'eqcheck.log'",
+    ]
+    (folder / "job.yaml").write_text("\n".join(lines) + "\n")
+    return None
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--folder", type=Path, required=True,
@@ -22,35 +57,14 @@ def main():
     parser.add_argument("--lib", action="append", required=True)
     parser.add_argument("--threads", type=int, default=2)
     parser.add_argument("--wall", type=int, default=3600, help="budget in seconds")
+    parser.add_argument("--no-hints", action="store_true", help="no stages folder in in/")
     args = parser.parse_args()
 
-    inputs = args.folder / "in"
-    for name in ("ref.v", "ref.v.boxes", "net.v", "stages"):
-        if not (inputs / name).exists():
-            print(f"eqcheck_job.py: {inputs / name} is missing", file=sys.stderr)
-            return 1
-
-    # Synthesis merges and copies registers, so they cannot be paired one to
-    # one. Mode replace frees them, and the stages of the synthesis guide the
-    # search.
-    lines = [
-        "input_paths:",
-        "  - ['in/ref.v', 'in/ref.v.boxes']",
-        "  - ['in/net.v', 'in/ref.v.boxes']",
-        f"verilog_design1_top: '{args.top}'",
-        f"verilog_design2_top: '{args.top}'",
-        f"liberty_files: {quoted(args.lib)}",
-        "mode: replace",
-        "golden_x: free",
-        "coarse_cells: true",
-        f"clock: ['{args.clock}']",
-        "hints: ['in/stages']",
-        f"threads: {args.threads}",
-        f"budget_wall_s: {args.wall}",
-        "report_json: 'report.json'",
-        "log_file: 'eqcheck.log'",
-    ]
-    (args.folder / "job.yaml").write_text("\n".join(lines) + "\n")
+    problem = write_job(args.folder, args.top, args.clock, args.lib, args.threads, args.wall,
+                        hints=not args.no_hints)
+    if problem:
+        print(f"eqcheck_job.py: {problem}", file=sys.stderr)
+        return 1
     return 0
 
 

@@ -3,10 +3,10 @@
 # ==============================================================================
 
 # Included by the Makefile after its design and platform settings. Each build
-# is synthesized again with equivalence stages, laid out by laypnr under the
-# OpenROAD flow scripts, checked, proved equal to its RTL and simulated at gate
-# level. The steps after synthesis all run even if one of them failed, and the
-# target fails if any did.
+# is synthesized again with equivalence stages and fixed unit borders, laid out
+# by laypnr under the OpenROAD flow scripts, checked, proved equal to its RTL
+# unit by unit and simulated at gate level. The steps after synthesis all run
+# even if one of them failed, and the target fails if any did.
 
 # ------------------------------------------------------------------------------
 # Settings
@@ -18,6 +18,11 @@ PNR_EXE       ?= $(shell command -v laypnr)
 PNR_CORNERS   := WC BC
 EQ_THREADS    ?= 2
 EQ_WALL       ?= 3600
+
+# Unit instances proved one by one, each against its RTL module
+EQ_UNITS      := u_rst_sync=slr_rst_sync u_capture=slr_capture u_accum=slr_accum \
+                 u_gain=slr_gain u_mfilt=slr_mfilt u_surf=slr_surf u_bottom=slr_bottom \
+                 u_range=slr_range u_regs=slr_regs
 
 # Model case of the gate-level run of each build
 GL_CASE_large := dv/tests/cases/smoke_large
@@ -47,6 +52,7 @@ pnr_results    = $(call pnr_flow_dir,$(1))/results/asap7/$(TOP)_$(1)/base
 PNR_STEPS := synth layout check eq gl
 
 .PHONY: $(foreach step,$(PNR_STEPS),$(addprefix pnr-$(step)-,$(PNR_BUILDS)))
+.PHONY: $(addprefix pnr-eq-synth-,$(PNR_BUILDS))
 
 $(addprefix pnr-,$(PNR_BUILDS)): pnr-%:
 	rm -rf $(call pnr_root,$*)
@@ -92,8 +98,14 @@ $(addprefix pnr-check-,$(PNR_BUILDS)): pnr-check-%:
 
 $(addprefix pnr-eq-,$(PNR_BUILDS)): pnr-eq-%:
 	@$(call require,$(call pnr_results,$*)/6_final.v)
-	@$(call require,$(call pnr_root,$*)/synth/stages/ladder.txt)
-	$(call eq_run,$*)
+	@$(call require,$(call pnr_root,$*)/synth/$(TOP).hier.v)
+	$(call eq_run,$*,$(call pnr_results,$*)/6_final.v,eq)
+
+# The same proof on the synthesized netlist, outside make pnr
+$(addprefix pnr-eq-synth-,$(PNR_BUILDS)): pnr-eq-synth-%:
+	@$(call require,$(call pnr_root,$*)/synth/$(TOP).v)
+	@$(call require,$(call pnr_root,$*)/synth/$(TOP).hier.v)
+	$(call eq_run,$*,$(call pnr_root,$*)/synth/$(TOP).v,eq_synth)
 
 $(addprefix pnr-gl-,$(PNR_BUILDS)): pnr-gl-%:
 	@$(call require,$(call pnr_root,$*)/synth/$(TOP).v)
@@ -103,31 +115,28 @@ $(addprefix pnr-gl-,$(PNR_BUILDS)): pnr-gl-%:
 # ------------------------------------------------------------------------------
 # Equivalence
 # ------------------------------------------------------------------------------
-# eqcheck refuses inputs in its working folder and paths through symbolic
-# links, so it runs in the real folder eq/ with its inputs in eq/in/. Only
-# exit 0 is a proof.
+# The whole netlist is too large for one proof, so each unit instance is cut
+# out of the flat netlist by the ports that the hierarchical netlist of the
+# synthesis gives it, and proved against a reference of its own module. The
+# synchronized reset is then a primary input of every unit, and the reset
+# synchronizer is proved on its own. Macros are compared at their pins. Only
+# exit 0 of every unit is a proof.
+# $(1) build, $(2) flat netlist, $(3) folder under the build's folder
 eq_run = \
-  eq_dir=$$(realpath $(call pnr_root,$(1)))/eq; \
-  rm -rf $$eq_dir; mkdir -p $$eq_dir/in; \
-  gatesyn ref --top $(TOP) \
+  $(PYTHON) tools/pnr_eq.py --netlist $(2) --hier $(call pnr_root,$(1))/synth/$(TOP).hier.v \
+    --file-list $(call build_list,$(1)) --top $(TOP) --clock clk \
     $(foreach library,$(SLOW_LIBS) $(MACRO_LIBS),--lib $(library)) \
     $(foreach macro,$(MACROS),--blackbox $(macro)) \
-    --findings $$eq_dir/in/findings.txt -o $$eq_dir/in/ref.v \
-    -f $(call build_list,$(1)) > $$eq_dir/ref.log 2>&1; \
-  cp $(call pnr_results,$(1))/6_final.v $$eq_dir/in/net.v; \
-  cp -r $(call pnr_root,$(1))/synth/stages $$eq_dir/in/stages; \
-  $(PYTHON) tools/eqcheck_job.py --folder $$eq_dir --top $(TOP) --clock clk \
-    --threads $(EQ_THREADS) --wall $(EQ_WALL) \
-    $(foreach library,$(SLOW_LIBS) $(MACRO_LIBS),--lib $(library)); \
-  code=0; ( cd $$eq_dir && eqcheck --config job.yaml > run.log 2>&1 ) || code=$$?; \
-  tail -n 3 $$eq_dir/run.log; echo "eqcheck exit $$code"; \
-  test $$code -eq 0
+    $(foreach unit,$(EQ_UNITS),--unit $(unit)) \
+    --folder $(call pnr_root,$(1))/$(3) --threads $(EQ_THREADS) --wall $(EQ_WALL) \
+    2>&1 | tee $(call pnr_root,$(1))/$(3).log
 
 # ------------------------------------------------------------------------------
 # Gate level
 # ------------------------------------------------------------------------------
-# The synthesized netlist with the kit's cell models, from unknown values.
-# The run passes only with exit 0, TEST PASSED and cycles checked after reset.
+# The synthesized netlist with the kit's cell models, from unknown values, on
+# the top-level testbench built by dv/gl/gl.f. The run passes only with exit
+# 0, TEST PASSED and cycles checked after reset.
 gl_run = \
   gl_dir=$(call pnr_root,$(1))/gl; \
   rm -rf $$gl_dir; mkdir -p $$gl_dir; \

@@ -1,0 +1,128 @@
+#!/usr/bin/env python3
+# ==============================================================================
+# pnr_eq.py : unit-by-unit eqcheck of a flat netlist
+# ==============================================================================
+"""Proves each unit instance of a flat netlist equal to its RTL module.
+
+Each unit is cut from the netlist by eq_units.py, with its reset port (the
+synchronized reset) as a primary input, and proved alone by eqcheck against
+the reference that gatesyn ref writes of its module. The reset synchronizer is
+one of the units. Only exit 0 of eqcheck passes. The last line is
+``N passed, N failed``.
+"""
+
+import argparse
+import json
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+import eq_units
+import eqcheck_job
+
+VERDICT_WORD = "Verdict:"
+
+
+def last_message(log):
+    if not log.is_file():
+        return "no log"
+    lines = [line for line in log.read_text(errors="replace").splitlines() if line.strip()]
+    for line in reversed(lines):
+        if VERDICT_WORD in line:
+            return line.split(VERDICT_WORD, 1)[1].strip()
+    return lines[-1].strip() if lines else "empty log"
+
+
+def reference(folder, module, args):
+    command = ["gatesyn", "ref", "--top", module]
+    for library in args.lib:
+        command += ["--lib", str(library)]
+    for box in args.blackbox:
+        command += ["--blackbox", box]
+    command += ["--findings", str(folder / "in" / "findings.txt"),
+                "-o", str(folder / "in" / "ref.v"), "-f", str(args.file_list)]
+    with open(folder / "ref.log", "w") as log:
+        return subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--netlist", type=Path, required=True, help="flat netlist")
+    parser.add_argument("--hier", type=Path, required=True,
+                        help="hierarchical netlist of the synthesis behind it")
+    parser.add_argument("--file-list", type=Path, required=True, help="RTL file list")
+    parser.add_argument("--top", required=True)
+    parser.add_argument("--clock", required=True)
+    parser.add_argument("--lib", type=Path, action="append", required=True)
+    parser.add_argument("--blackbox", action="append", default=[])
+    parser.add_argument("--unit", action="append", required=True, metavar="INSTANCE=MODULE")
+    parser.add_argument("--folder", type=Path, required=True, help="working folder, emptied")
+    parser.add_argument("--threads", type=int, default=2)
+    parser.add_argument("--wall", type=int, default=3600, help="budget of each unit in seconds")
+    args = parser.parse_args()
+
+    # eqcheck refuses paths through symbolic links and inputs in its working
+    # folder, so each unit runs in a real folder with its inputs in in/.
+    root = args.folder.resolve()
+    shutil.rmtree(root, ignore_errors=True)
+    (root / "cut").mkdir(parents=True)
+
+    units = [unit.split("=", 1) for unit in args.unit]
+    results = []
+    try:
+        directions = eq_units.read_directions(args.lib)
+        hierarchy = eq_units.read_netlist(args.hier)
+        flat = eq_units.read_netlist(args.netlist).get(args.top)
+        if flat is None:
+            raise eq_units.CutError(f"{args.netlist} has no module {args.top}")
+    except eq_units.CutError as error:
+        print(f"cannot read the netlists: {error}")
+        print(f"0 passed, {len(units)} failed")
+        return 1
+
+    for instance, module in units:
+        folder = root / instance
+        (folder / "in").mkdir(parents=True)
+        start = time.monotonic()
+        try:
+            ports, readers, drivers = eq_units.port_map(hierarchy, module, directions)
+            text, cells, added = eq_units.cut(flat, instance, ports, readers, drivers, directions)
+        except eq_units.CutError as error:
+            results.append((instance, module, None, 0.0, f"not cut: {error}"))
+            continue
+        (folder / "in" / "net.v").write_text(text)
+        print(f"{instance}: {cells} cells, {added} added from outside the unit", flush=True)
+
+        if reference(folder, module, args) != 0:
+            results.append((instance, module, None, 0.0, f"no reference, see {folder}/ref.log"))
+            continue
+        problem = eqcheck_job.write_job(folder, module, args.clock, args.lib, args.threads,
+                                        args.wall, hints=False)
+        if problem:
+            results.append((instance, module, None, 0.0, problem))
+            continue
+        with open(folder / "run.log", "w") as log:
+            code = subprocess.run(["eqcheck", "--config", "job.yaml"], cwd=folder,
+                                  stdout=log, stderr=subprocess.STDOUT).returncode
+        seconds = time.monotonic() - start
+        results.append((instance, module, code, seconds, last_message(folder / "run.log")))
+        print(f"{instance}: eqcheck exit {code} after {seconds:.0f} s", flush=True)
+
+    print()
+    print(f"{'Instance':<12} {'Module':<14} {'Exit':>4} {'Seconds':>8}  Result")
+    for instance, module, code, seconds, message in results:
+        shown = "-" if code is None else str(code)
+        print(f"{instance:<12} {module:<14} {shown:>4} {seconds:8.0f}  {message}")
+    (root / "summary.json").write_text(json.dumps(
+        [{"instance": instance, "module": module, "exit": code, "seconds": round(seconds, 1),
+          "message": message} for instance, module, code, seconds, message in results],
+        indent=1) + "\n")
+    passed = sum(1 for result in results if result[2] == 0)
+    print(f"{passed} passed, {len(results) - passed} failed")
+    return 0 if passed == len(results) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
