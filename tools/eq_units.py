@@ -28,31 +28,52 @@ class CutError(Exception):
 
 
 # ------------------------------------------------------------------------------
-# Liberty pin directions
+# Liberty pins
 # ------------------------------------------------------------------------------
+class Library:
+    """Pin directions of the cells, and which cells are plain buffers."""
+
+    def __init__(self, paths):
+        self.directions = defaultdict(dict)
+        self.buffers = set()
+        group = re.compile(r"^\s*(cell|pg_pin|pin|bus)\s*\(\s*\"?([^\")]+)\"?\s*\)\s*\{")
+        attribute = re.compile(r"^\s*(direction|function)\s*:\s*\"?([^\";]+)\"?")
+        functions = defaultdict(dict)
+        for path in paths:
+            opener = gzip.open if str(path).endswith(".gz") else open
+            cell = None
+            pin = None
+            with opener(path, "rt", errors="replace") as text:
+                for line in text:
+                    match = group.match(line)
+                    if match:
+                        kind, name = match.groups()
+                        if kind == "cell":
+                            cell = name.strip()
+                            pin = None
+                        else:
+                            pin = None if kind == "pg_pin" else name.strip().split("[")[0]
+                        continue
+                    match = attribute.match(line)
+                    if match and cell and pin:
+                        key, value = match.groups()
+                        if key == "direction":
+                            self.directions[cell].setdefault(pin, value.strip())
+                        else:
+                            functions[cell].setdefault(pin, value.replace(" ", ""))
+        for cell, pins in self.directions.items():
+            inputs = [pin for pin, way in pins.items() if way == "input"]
+            outputs = [pin for pin, way in pins.items() if way == "output"]
+            if len(inputs) == 1 and len(outputs) == 1 and \
+                    functions[cell].get(outputs[0], "").strip("()") == inputs[0]:
+                self.buffers.add(cell)
+
+    def get(self, cell, default=None):
+        return self.directions.get(cell, default)
+
+
 def read_directions(paths):
-    directions = defaultdict(dict)
-    group = re.compile(r"^\s*(cell|pg_pin|pin|bus)\s*\(\s*\"?([^\")]+)\"?\s*\)\s*\{")
-    direction = re.compile(r"^\s*direction\s*:\s*\"?(\w+)\"?")
-    for path in paths:
-        opener = gzip.open if str(path).endswith(".gz") else open
-        cell = None
-        pins = []
-        with opener(path, "rt", errors="replace") as text:
-            for line in text:
-                match = group.match(line)
-                if match:
-                    kind, name = match.groups()
-                    if kind == "cell":
-                        cell = name.strip()
-                        pins = []
-                    else:
-                        pins.append(name.strip().split("[")[0])
-                    continue
-                match = direction.match(line)
-                if match and cell and pins:
-                    directions[cell].setdefault(pins[-1], match.group(1))
-    return directions
+    return Library(paths)
 
 
 # ------------------------------------------------------------------------------
@@ -330,7 +351,8 @@ def cut(flat, instance, module, readers, drivers, directions):
     if not unit:
         raise CutError(f"no cell of {instance} in the netlist")
 
-    # Roots of nets outside the unit, through added single-input cells
+    # Roots of nets outside the unit, through buffers that the layout added.
+    # Inverters are not passed, so that no bit is taken with the wrong sense.
     def root(bit):
         seen = set()
         bit = nets.find(bit)
@@ -345,15 +367,14 @@ def cut(flat, instance, module, readers, drivers, directions):
             if name.startswith(prefix):
                 return bit, name
             kind, pins = cells[name]
-            feeds = inputs_of(kind, pins)
-            if not feeds:
+            if kind not in directions.buffers:
                 return bit, name
-            if len(feeds) != 1 or len(feeds[0][1]) != 1:
-                return bit, name
-            bit = nets.find(feeds[0][1][0])
+            bit = nets.find(inputs_of(kind, pins)[0][1][0])
 
-    # Port bits known at each outside root
+    # Port bits known at each outside root. The pins of one port bit must all
+    # read one net, through buffers, that the unit does not drive.
     port_at_root = {}
+    roots_of_port = defaultdict(set)
     for name in unit:
         kind, pins = cells[name]
         relative = name[len(prefix):]
@@ -361,7 +382,16 @@ def cut(flat, instance, module, readers, drivers, directions):
             for index, bit in enumerate(reversed(bits)):
                 port_bit = readers.get((relative, pin, index))
                 if port_bit:
-                    port_at_root.setdefault(root(bit)[0], port_bit)
+                    start, cell = root(bit)
+                    if cell is not None and cell.startswith(prefix):
+                        raise CutError(f"{name}.{pin} of input {port_bit} reads a net of "
+                                       f"{instance} itself")
+                    roots_of_port[port_bit].add(start)
+                    port_at_root.setdefault(start, port_bit)
+    for port_bit, starts in roots_of_port.items():
+        if len(starts) > 1:
+            raise CutError(f"the pins of input {port_bit} of {instance} read "
+                           f"{len(starts)} different nets")
 
     added = {}
     renamed = {}

@@ -13,7 +13,7 @@ def quoted(items):
     return "[" + ", ".join(f"'{item}'" for item in items) + "]"
 
 
-def write_job(folder, top, clock, libraries, threads, wall, hints=True):
+def write_job(folder, top, clock, libraries, threads, wall, hints=True, plain_controls=False):
     """Writes folder/job.yaml; the inputs lie in folder/in. Returns a problem or None."""
     inputs = folder / "in"
     needed = ["ref.v", "ref.v.boxes", "net.v"] + (["stages"] if hints else [])
@@ -36,6 +36,10 @@ def write_job(folder, top, clock, libraries, threads, wall, hints=True):
         "coarse_cells: true",
         f"clock: ['{clock}']",
     ]
+    # A unit takes its clock and its clear from ports, and plain controls make
+    # the checker hold both designs to that.
+    if plain_controls:
+        lines.append("controls: plain")
     if hints:
         lines.append("hints: ['in/stages']")
     lines += [

@@ -99,7 +99,7 @@ def main():
             results.append((instance, module, None, 0.0, f"no reference, see {folder}/ref.log"))
             continue
         problem = eqcheck_job.write_job(folder, module, args.clock, args.lib, args.threads,
-                                        args.wall, hints=False)
+                                        args.wall, hints=False, plain_controls=True)
         if problem:
             results.append((instance, module, None, 0.0, problem))
             continue
