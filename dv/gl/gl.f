@@ -2,14 +2,12 @@
 // gl.f : gate-level testbench sources
 // ==============================================================================
 
-+incdir+dv/tb
-dv/tb/tb_pkg.sv
-dv/tb/chk/tb_axil_chk.sv
-dv/tb/chk/tb_stream_chk.sv
-dv/tb/chk/tb_reset_chk.sv
-dv/tb/chk/tb_bind.sv
-dv/tb/tb_case.sv
-dv/tb/tb_monitor.sv
+// The top-level testbench serves the netlist too. SLR_GATE_LEVEL leaves out
+// the accumulator monitor's bind and report, because a flat netlist has no
+// accumulator instance. The macro models stand beside the netlist, and the
+// RTL checkers of slr_sim.f are left out.
++define+SLR_GATE_LEVEL
+-f dv/tb/tb.f
 rtl/macro/slr_fakeram_model.sv
 rtl/macro/fakeram_256x64.sv
 rtl/macro/fakeram_256x128.sv
@@ -17,4 +15,3 @@ rtl/macro/fakeram7_128x64.sv
 rtl/macro/fakeram7_256x256.sv
 dv/gl/gl_known_chk.sv
 dv/gl/gl_bind.sv
-dv/gl/gl_tb.sv

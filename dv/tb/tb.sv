@@ -297,7 +297,9 @@ module tb;
       end
     end
     repeat (4) @(posedge clk);
+`ifndef SLR_GATE_LEVEL
     u_dut.u_accum.u_tb_accum_mon.report();
+`endif
     if (records_received + records_lost != records_expected) begin
       `TB_ERROR(("%0d records received and %0d lost at resets, %0d expected", records_received,
                  records_lost, records_expected))

@@ -343,6 +343,8 @@ module tb_accum_mon
 
 endmodule
 
+// A flat netlist has no slr_accum to bind into.
+`ifndef SLR_GATE_LEVEL
 bind slr_accum tb_accum_mon u_tb_accum_mon (
   .clk                (clk),
   .rst_n              (rst_n),
@@ -355,3 +357,4 @@ bind slr_accum tb_accum_mon u_tb_accum_mon (
   .accum_regs_valid   (accum_regs_valid),
   .accum_regs_result  (accum_regs_result)
 );
+`endif
