@@ -61,6 +61,7 @@ class Library:
                             self.directions[cell].setdefault(pin, value.strip())
                         else:
                             functions[cell].setdefault(pin, value.replace(" ", ""))
+        self.functions = functions
         for cell, pins in self.directions.items():
             inputs = [pin for pin, way in pins.items() if way == "input"]
             outputs = [pin for pin, way in pins.items() if way == "output"]
@@ -327,49 +328,76 @@ def port_map(modules, module_name, directions):
 # ------------------------------------------------------------------------------
 # Cut
 # ------------------------------------------------------------------------------
-def cut(flat, instance, module, readers, drivers, directions):
-    prefix = instance + "."
-    nets = Nets()
-    for left, right in flat.assigns:
-        for target, source in zip(left, right):
-            nets.join(target, source)
+class FlatDesign:
+    """Cells, drivers and joined nets of the flat netlist."""
 
-    driver_of = {}
-    cells = {}
-    for kind, name, pins in flat.cells:
-        cells[name] = (kind, pins)
-        for pin, bits in pins:
-            if directions.get(kind, {}).get(pin) == "output":
-                for bit in bits:
-                    driver_of[nets.find(bit)] = (name, pin)
+    def __init__(self, module, directions, stops):
+        self.module = module
+        self.directions = directions
+        self.stops = tuple(stops)
+        self.nets = Nets()
+        for left, right in module.assigns:
+            for target, source in zip(left, right):
+                self.nets.join(target, source)
+        self.cells = {}
+        self.driver_of = {}
+        for kind, name, pins in module.cells:
+            self.cells[name] = (kind, pins)
+            for pin, bits in pins:
+                if directions.get(kind, {}).get(pin) == "output":
+                    for bit in bits:
+                        self.driver_of[self.nets.find(bit)] = (name, pin)
 
-    def inputs_of(kind, pins):
+    def inputs_of(self, kind, pins):
         return [(pin, bits) for pin, bits in pins
-                if directions.get(kind, {}).get(pin) != "output" and bits]
+                if self.directions.get(kind, {}).get(pin) != "output" and bits]
 
-    unit = [name for name in cells if name.startswith(prefix)]
-    if not unit:
-        raise CutError(f"no cell of {instance} in the netlist")
+    def constant(self, net):
+        """1'b0 or 1'b1 where the net is a constant or a tie cell drives it."""
+        if is_constant(net):
+            return net
+        source = self.driver_of.get(net)
+        if source is None:
+            return None
+        kind, pins = self.cells[source[0]]
+        if self.inputs_of(kind, pins):
+            return None
+        value = self.directions.functions[kind].get(source[1], "").strip("()")
+        return {"1": "1'b1", "0": "1'b0"}.get(value)
 
-    # Roots of nets outside the unit, through buffers that the layout added.
-    # Inverters are not passed, so that no bit is taken with the wrong sense.
-    def root(bit):
+    def root(self, bit):
+        """The net and cell behind bit through buffers outside the units.
+
+        Inverters are not passed, so that no bit is taken with the wrong sense.
+        """
         seen = set()
-        bit = nets.find(bit)
+        bit = self.nets.find(bit)
         while True:
             if is_constant(bit) or bit in seen:
                 return bit, None
             seen.add(bit)
-            source = driver_of.get(bit)
+            source = self.driver_of.get(bit)
             if source is None:
                 return bit, None
             name, _ = source
-            if name.startswith(prefix):
+            kind, pins = self.cells[name]
+            if name.startswith(self.stops) or kind not in self.directions.buffers:
                 return bit, name
-            kind, pins = cells[name]
-            if kind not in directions.buffers:
-                return bit, name
-            bit = nets.find(inputs_of(kind, pins)[0][1][0])
+            bit = self.nets.find(self.inputs_of(kind, pins)[0][1][0])
+
+
+def cut(design, instance, module, readers, drivers):
+    prefix = instance + "."
+    nets = design.nets
+    cells = design.cells
+    driver_of = design.driver_of
+    directions = design.directions
+    inputs_of = design.inputs_of
+    root = design.root
+
+    unit = [name for name in cells if name.startswith(prefix)]
+    if not unit:
+        raise CutError(f"no cell of {instance} in the netlist")
 
     # Port bits known at each outside root. The pins of one port bit must all
     # read one net, through buffers, that the unit does not drive.
@@ -473,11 +501,13 @@ def cut(flat, instance, module, readers, drivers, directions):
             write_cell(name, kind, pins, lambda *_: None)
 
     # Outputs
+    outputs = {}
     for port in module.ports:
         if module.direction[port] != "output":
             continue
         for bit in module.bits(port):
             source = drivers[bit]
+            outputs[bit] = source
             if isinstance(source, str):
                 body.append(f"  assign {bit} = {source};")
             elif source[0] == "port":
@@ -491,6 +521,7 @@ def cut(flat, instance, module, readers, drivers, directions):
                 bits = dict(pins).get(pin)
                 if not bits:
                     raise CutError(f"output {bit} of {instance}: {name}.{pin} is not connected")
+                outputs[bit] = nets.find(bits[len(bits) - 1 - index])
                 body.append(f"  assign {bit} = {local(bits[len(bits) - 1 - index])};")
 
     lines.append(f"module {module.name}({', '.join(module.ports)});")
@@ -502,7 +533,107 @@ def cut(flat, instance, module, readers, drivers, directions):
         lines.append(f"  wire {name};")
     lines += body
     lines.append("endmodule")
-    return "\n".join(lines) + "\n", len(unit), len(added)
+    roots = {port_bit: next(iter(starts)) for port_bit, starts in roots_of_port.items()}
+    return Cut("\n".join(lines) + "\n", len(unit), len(added), roots, outputs)
+
+
+class Cut:
+    def __init__(self, text, cells, added, roots, outputs):
+        self.text = text
+        self.cells = cells
+        self.added = added
+        self.roots = roots          # input port bit -> net read outside the unit
+        self.outputs = outputs      # output port bit -> net, constant or ("port", input bit)
+
+
+# ------------------------------------------------------------------------------
+# Connections between the units
+# ------------------------------------------------------------------------------
+def check_top(hierarchy, top, design, cuts):
+    """Compares what drives each unit input, top-level cell and output port in
+    the flat netlist with the hierarchical netlist. Returns (bits, problems)."""
+    module = hierarchy.get(top)
+    if module is None:
+        return 0, [f"module {top} is not in the hierarchical netlist"]
+    nets = Nets()
+    for left, right in module.assigns:
+        for target, source in zip(left, right):
+            nets.join(target, source)
+    library = design.directions
+    driver = {}
+    readers = []                    # (what, expected top bit, actual flat net)
+    for port in module.ports:
+        if module.direction[port] == "input":
+            for bit in module.bits(port):
+                driver[nets.find(bit)] = ("port", bit)
+    for kind, name, pins in module.cells:
+        if name in cuts:
+            unit_module = hierarchy[kind]
+            for pin, bits in pins:
+                for port_bit, bit in zip(unit_module.bits(pin), bits):
+                    if unit_module.direction[pin] == "output":
+                        driver[nets.find(bit)] = ("unit", name, port_bit)
+                    elif port_bit in cuts[name].roots:
+                        readers.append((f"{name}.{port_bit}", bit, cuts[name].roots[port_bit]))
+            continue
+        flat_cell = design.cells.get(name)
+        for pin, bits in pins:
+            for index, bit in enumerate(reversed(bits)):
+                if library.get(kind, {}).get(pin) == "output":
+                    driver[nets.find(bit)] = ("cell", name, pin, index)
+                elif flat_cell is not None:
+                    flat_bits = dict(flat_cell[1]).get(pin, [])
+                    actual = design.root(flat_bits[len(flat_bits) - 1 - index])[0] \
+                        if index < len(flat_bits) else None
+                    readers.append((f"{name}.{pin}", bit, actual))
+    for port in module.ports:
+        if module.direction[port] == "output":
+            for bit in module.bits(port):
+                readers.append((f"output {bit}", bit, design.root(bit)[0]))
+
+    problems = []
+
+    def expected(bit, depth=0):
+        bit = nets.find(bit)
+        if is_constant(bit) or depth > 64:
+            return bit
+        source = driver.get(bit)
+        if source is None:
+            return None
+        if source[0] == "port":
+            return design.nets.find(source[1])
+        if source[0] == "unit":
+            _, instance, port_bit = source
+            net = cuts[instance].outputs[port_bit]
+            if isinstance(net, tuple):
+                for what, top_bit, _ in readers:
+                    if what == f"{instance}.{net[1]}":
+                        return expected(top_bit, depth + 1)
+                return None
+            return net
+        _, name, pin, index = source
+        kind = next(cell[0] for cell in module.cells if cell[1] == name)
+        if kind in library.buffers:
+            feed = [bits for pin_name, bits in dict(
+                next(cell[2] for cell in module.cells if cell[1] == name)).items()
+                if library.get(kind, {}).get(pin_name) != "output"]
+            return expected(feed[0][0], depth + 1)
+        flat_cell = design.cells.get(name)
+        if flat_cell is None:
+            problems.append(f"top-level cell {name} is gone")
+            return None
+        if library.functions[flat_cell[0]].get(pin) != library.functions[kind].get(pin):
+            problems.append(f"top-level cell {name} is {flat_cell[0]}, not like {kind}")
+        flat_bits = dict(flat_cell[1]).get(pin, [])
+        return design.nets.find(flat_bits[len(flat_bits) - 1 - index])
+
+    for what, bit, actual in readers:
+        want = expected(bit)
+        if want is not None and is_constant(want) and actual is not None:
+            actual = design.constant(actual) or actual
+        if want is None or want != actual:
+            problems.append(f"{what} reads {actual}, not {want}")
+    return len(readers), problems
 
 
 def main():
@@ -522,14 +653,23 @@ def main():
         flat_modules = read_netlist(args.flat)
         if args.top not in flat_modules:
             raise CutError(f"{args.flat} has no module {args.top}")
-        flat = flat_modules[args.top]
+        units = [unit.split("=", 1) for unit in args.unit]
+        design = FlatDesign(flat_modules[args.top], directions,
+                            [instance + "." for instance, _ in units])
         args.out.mkdir(parents=True, exist_ok=True)
-        for unit in args.unit:
-            instance, module_name = unit.split("=")
+        cuts = {}
+        for instance, module_name in units:
             module, readers, drivers = port_map(hierarchy, module_name, directions)
-            text, count, added = cut(flat, instance, module, readers, drivers, directions)
-            (args.out / f"{instance}.v").write_text(text)
-            print(f"{instance}: {count} cells, {added} added from outside")
+            cuts[instance] = cut(design, instance, module, readers, drivers)
+            (args.out / f"{instance}.v").write_text(cuts[instance].text)
+            print(f"{instance}: {cuts[instance].cells} cells, {cuts[instance].added} added "
+                  "from outside")
+        bits, problems = check_top(hierarchy, args.top, design, cuts)
+        for problem in problems:
+            print(f"  {problem}")
+        print(f"connections: {bits} checked, {len(problems)} wrong")
+        if problems:
+            return 1
     except CutError as error:
         print(f"eq_units.py: {error}", file=sys.stderr)
         return 1

@@ -7,12 +7,15 @@
 Each unit is cut from the netlist by eq_units.py, with its reset port (the
 synchronized reset) as a primary input, and proved alone by eqcheck against
 the reference that gatesyn ref writes of its module. The reset synchronizer is
-one of the units. Only exit 0 of eqcheck passes. The last line is
+one of the units. The top level of the hierarchical netlist is proved with
+the units as boxes, and the connections of the flat netlist are compared
+with it. Only exit 0 of eqcheck passes. The last line is
 ``N passed, N failed``.
 """
 
 import argparse
 import json
+import re
 import shutil
 import subprocess
 import sys
@@ -35,16 +38,32 @@ def last_message(log):
     return lines[-1].strip() if lines else "empty log"
 
 
-def reference(folder, module, args):
+def reference(folder, module, args, boxes=()):
     command = ["gatesyn", "ref", "--top", module]
     for library in args.lib:
         command += ["--lib", str(library)]
-    for box in args.blackbox:
+    for box in list(args.blackbox) + list(boxes):
         command += ["--blackbox", box]
     command += ["--findings", str(folder / "in" / "findings.txt"),
                 "-o", str(folder / "in" / "ref.v"), "-f", str(args.file_list)]
     with open(folder / "ref.log", "w") as log:
         return subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode
+
+
+def prove(folder, instance, module, args, start, boxes=()):
+    """Runs eqcheck on folder/in/net.v against the reference of module."""
+    if reference(folder, module, args, boxes) != 0:
+        return instance, module, None, 0.0, f"no reference, see {folder}/ref.log"
+    problem = eqcheck_job.write_job(folder, module, args.clock, args.lib, args.threads,
+                                    args.wall, hints=False, plain_controls=True)
+    if problem:
+        return instance, module, None, 0.0, problem
+    with open(folder / "run.log", "w") as log:
+        code = subprocess.run(["eqcheck", "--config", "job.yaml"], cwd=folder,
+                              stdout=log, stderr=subprocess.STDOUT).returncode
+    seconds = time.monotonic() - start
+    print(f"{instance}: eqcheck exit {code} after {seconds:.0f} s", flush=True)
+    return instance, module, code, seconds, last_message(folder / "run.log")
 
 
 def main():
@@ -67,7 +86,7 @@ def main():
     # folder, so each unit runs in a real folder with its inputs in in/.
     root = args.folder.resolve()
     shutil.rmtree(root, ignore_errors=True)
-    (root / "cut").mkdir(parents=True)
+    root.mkdir(parents=True)
 
     units = [unit.split("=", 1) for unit in args.unit]
     results = []
@@ -79,36 +98,53 @@ def main():
             raise eq_units.CutError(f"{args.netlist} has no module {args.top}")
     except eq_units.CutError as error:
         print(f"cannot read the netlists: {error}")
-        print(f"0 passed, {len(units)} failed")
+        print(f"0 passed, {len(units) + 1} failed")
         return 1
+    design = eq_units.FlatDesign(flat, directions, [instance + "." for instance, _ in units])
 
+    cuts = {}
     for instance, module in units:
         folder = root / instance
         (folder / "in").mkdir(parents=True)
         start = time.monotonic()
         try:
             ports, readers, drivers = eq_units.port_map(hierarchy, module, directions)
-            text, cells, added = eq_units.cut(flat, instance, ports, readers, drivers, directions)
+            cuts[instance] = eq_units.cut(design, instance, ports, readers, drivers)
         except eq_units.CutError as error:
             results.append((instance, module, None, 0.0, f"not cut: {error}"))
             continue
-        (folder / "in" / "net.v").write_text(text)
-        print(f"{instance}: {cells} cells, {added} added from outside the unit", flush=True)
+        (folder / "in" / "net.v").write_text(cuts[instance].text)
+        print(f"{instance}: {cuts[instance].cells} cells, {cuts[instance].added} added from "
+              "outside the unit", flush=True)
 
-        if reference(folder, module, args) != 0:
-            results.append((instance, module, None, 0.0, f"no reference, see {folder}/ref.log"))
-            continue
-        problem = eqcheck_job.write_job(folder, module, args.clock, args.lib, args.threads,
-                                        args.wall, hints=False, plain_controls=True)
-        if problem:
-            results.append((instance, module, None, 0.0, problem))
-            continue
-        with open(folder / "run.log", "w") as log:
-            code = subprocess.run(["eqcheck", "--config", "job.yaml"], cwd=folder,
-                                  stdout=log, stderr=subprocess.STDOUT).returncode
-        seconds = time.monotonic() - start
-        results.append((instance, module, code, seconds, last_message(folder / "run.log")))
-        print(f"{instance}: eqcheck exit {code} after {seconds:.0f} s", flush=True)
+        results.append(prove(folder, instance, module, args, start))
+
+    # The top level of the hierarchical netlist, with the units as boxes that
+    # are compared at their pins, against the RTL top with the same boxes
+    folder = root / "top"
+    (folder / "in").mkdir(parents=True)
+    start = time.monotonic()
+    match = re.search(rf"^module {re.escape(args.top)}\(.*?^endmodule", args.hier.read_text(),
+                      re.MULTILINE | re.DOTALL)
+    if match is None:
+        results.append(("top", args.top, None, 0.0, f"no module {args.top} in {args.hier}"))
+    else:
+        (folder / "in" / "net.v").write_text(match.group(0) + "\n")
+        results.append(prove(folder, "top", args.top, args, start,
+                             boxes=[module for _, module in units]))
+
+    # The units are proved alone, so what connects them is compared with the
+    # hierarchical netlist: every unit input, top-level cell and output port
+    # must read the net that its source there drives.
+    if len(cuts) == len(units):
+        bits, problems = eq_units.check_top(hierarchy, args.top, design, cuts)
+        for problem in problems[:20]:
+            print(f"  {problem}")
+        message = f"{bits} connections compared, {len(problems)} wrong"
+        results.append(("connections", args.top, 0 if bits and not problems else 1, 0.0,
+                        message))
+    else:
+        results.append(("connections", args.top, None, 0.0, "not compared, a unit was not cut"))
 
     print()
     print(f"{'Instance':<12} {'Module':<14} {'Exit':>4} {'Seconds':>8}  Result")
