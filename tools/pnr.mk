@@ -119,8 +119,10 @@ $(addprefix pnr-gl-,$(PNR_BUILDS)): pnr-gl-%:
 # out of the flat netlist by the ports that the hierarchical netlist of the
 # synthesis gives it, and proved against a reference of its own module. The
 # synchronized reset is then a primary input of every unit, and the reset
-# synchronizer is proved on its own. Macros are compared at their pins. Only
-# exit 0 of every unit is a proof.
+# synchronizer is proved on its own. The top level is proved with the units
+# as boxes, and the flat netlist's connections between units are compared
+# with the hierarchical netlist. Macros are compared at their pins. Only exit
+# 0 of every job is a proof.
 # $(1) build, $(2) flat netlist, $(3) folder under the build's folder
 eq_run = \
   $(PYTHON) tools/pnr_eq.py --netlist $(2) --hier $(call pnr_root,$(1))/synth/$(TOP).hier.v \
