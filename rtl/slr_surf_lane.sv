@@ -30,6 +30,13 @@ module slr_surf_lane
   localparam logic [SPAN_W-1:0] BEAT_SPAN = SPAN_W'(BEAT_SAMPLES);
   localparam int unsigned TAIL_WAIT_W = $clog2(TAIL_WAIT_MAX + 1);
   localparam int unsigned TAIL_REACH_W = TAIL_DISTANCE_W + 1;
+  localparam int unsigned TAIL_SLICE_W = 8;
+  localparam int unsigned TAIL_SLICES = FILT_W / TAIL_SLICE_W;
+  localparam int unsigned TAIL_SLICE_PROD_W = TAIL_SLICE_W + TAIL_WEIGHT_W + 1;
+
+  if (FILT_W % TAIL_SLICE_W != 0) begin : g_bad_tail_slice
+    $error("slr_surf_lane: the tail slices must cover the sample");
+  end
 
   // Stage 6
   logic                                             valid_s6;
@@ -40,6 +47,9 @@ module slr_surf_lane
   logic        [BEAT_SAMPLES-1:0][      FILT_W-1:0] sample_s6;
   logic        [BEAT_SAMPLES-1:0]                   clip_s6;
 
+  // Tail slice products
+  logic        [BEAT_SAMPLES-1:0][ TAIL_SLICES-1:0][TAIL_SLICE_PROD_W-1:0] tail_slice_s6;
+
   // Stage 7
   logic                                             valid_s7;
   logic                                             first_s7;
@@ -49,6 +59,7 @@ module slr_surf_lane
   logic        [      SLOT_W-1:0]                   winner_slot_s7;
   logic signed [      FILT_W-1:0]                   winner_sample_s7;
   logic        [BEAT_SAMPLES-1:0][      FILT_W-1:0] sample_s7;
+  logic signed [BEAT_SAMPLES-1:0][      TAIL_W-1:0] tail_product_s7;
 
   // Return start, window, width and clip state
   logic                                             found_q;
@@ -89,18 +100,16 @@ module slr_surf_lane
   logic        [ WIDTH_SUM_W-1:0]                   width_sum;
   logic        [BEAT_SAMPLES-1:0]                   winner;
   logic        [      SLOT_W-1:0]                   winner_slot;
+  logic signed [BEAT_SAMPLES-1:0][      TAIL_W-1:0] tail_product;
 
   // Stage 7 to 8 logic
   logic                                             take;
   logic                                             max_valid;
   logic                                             right_pending;
   logic        [ TAIL_WAIT_W-1:0]                   tail_wait;
-  logic signed [      FILT_W-1:0]                   tail_sample;
   logic        [TAIL_REACH_W-1:0]                   tail_reach;
   logic        [ TAIL_WAIT_W-1:0]                   tail_beats;
   logic        [      SLOT_W-1:0]                   tail_slot;
-  logic signed [      FILT_W-1:0]                   tail_sample_now;
-  logic signed [      TAIL_W-1:0]                   tail_factor;
 
   // Bottom start
   logic                                             decide;
@@ -136,6 +145,39 @@ module slr_surf_lane
                        > signed'(COMPARE_W'(surf_lane_threshold_s5[i]));
         for (int j = 0; j < i; j++) begin
           greater_s6[i][j] <= signed'(surf_lane_sample_s5[i]) > signed'(surf_lane_sample_s5[j]);
+        end
+      end
+    end
+  end
+
+  // Tail products of every bin, in 8-bit slices of the sample. The top slice
+  // is signed and the lower ones are not. Each bin has its own copy of the
+  // weight, because one copy drives too many multipliers. The copies follow
+  // the setting between gates, which the gate spacing keeps apart.
+  (* dont_touch = "true" *)
+  logic [BEAT_SAMPLES-1:0][TAIL_WEIGHT_W-1:0] tail_weight_q;
+
+  always_ff @(posedge clk) begin
+    if (!surf_lane_valid_s5) begin
+      for (int i = 0; i < BEAT_SAMPLES; i++) begin
+        tail_weight_q[i] <= surf_lane_tail_weight;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (surf_lane_valid_s5) begin
+      for (int i = 0; i < BEAT_SAMPLES; i++) begin
+        for (int slice = 0; slice < TAIL_SLICES; slice++) begin
+          if (slice == TAIL_SLICES - 1) begin
+            tail_slice_s6[i][slice] <=
+                signed'(surf_lane_sample_s5[i][slice*TAIL_SLICE_W+:TAIL_SLICE_W])
+                * signed'({1'b0, tail_weight_q[i]});
+          end else begin
+            tail_slice_s6[i][slice] <=
+                signed'({1'b0, surf_lane_sample_s5[i][slice*TAIL_SLICE_W+:TAIL_SLICE_W]})
+                * signed'({1'b0, tail_weight_q[i]});
+          end
         end
       end
     end
@@ -251,6 +293,23 @@ module slr_surf_lane
     end
   end
 
+  // Tail products, a stage ahead of the tail bin select
+  always_comb begin
+    for (int i = 0; i < BEAT_SAMPLES; i++) begin
+      tail_product[i] = '0;
+      for (int slice = 0; slice < TAIL_SLICES; slice++) begin
+        tail_product[i] = tail_product[i]
+                        + (TAIL_W'(signed'(tail_slice_s6[i][slice])) << (slice * TAIL_SLICE_W));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s6) begin
+      tail_product_s7 <= tail_product;
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Stage 8: running maximum and its neighbours
   // --------------------------------------------------------------------------
@@ -304,13 +363,10 @@ module slr_surf_lane
   // tail bin past the gate's end leaves 0. A tail bin in the peak's own beat
   // is taken with the peak.
   always_comb begin
-    tail_reach      = TAIL_REACH_W'(winner_slot_s7) + TAIL_REACH_W'(surf_lane_tail_distance);
-    tail_beats      = TAIL_WAIT_W'(tail_reach >> SLOT_W);
-    tail_slot       = tail_reach[SLOT_W-1:0];
-    tail_sample_now = signed'(sample_s7[tail_slot]);
-    tail_wait       = first_s7 ? '0 : tail_wait_q;
-    tail_sample     = signed'(sample_s7[tail_slot_q]);
-    tail_factor     = signed'(TAIL_W'(surf_lane_tail_weight));
+    tail_reach = TAIL_REACH_W'(winner_slot_s7) + TAIL_REACH_W'(surf_lane_tail_distance);
+    tail_beats = TAIL_WAIT_W'(tail_reach >> SLOT_W);
+    tail_slot  = tail_reach[SLOT_W-1:0];
+    tail_wait  = first_s7 ? '0 : tail_wait_q;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -330,9 +386,9 @@ module slr_surf_lane
   always_ff @(posedge clk) begin
     if (take) begin
       tail_slot_q   <= tail_slot;
-      tail_scaled_q <= (tail_beats == '0) ? TAIL_W'(tail_sample_now) * tail_factor : '0;
+      tail_scaled_q <= (tail_beats == '0) ? tail_product_s7[tail_slot] : '0;
     end else if (valid_s7 && tail_wait == TAIL_WAIT_W'(1)) begin
-      tail_scaled_q <= TAIL_W'(tail_sample) * tail_factor;
+      tail_scaled_q <= tail_product_s7[tail_slot_q];
     end
   end
 
