@@ -70,7 +70,7 @@ package slr_range_pkg;
   localparam int unsigned DEPTH_PATH_W = 33;
   localparam int unsigned HORIZ_PATH_W = 41;
   // Products are formed on slices of the water path and the path, so no
-  // multiplier is wider than 8 x 19
+  // multiplier is wider than 8 x 16
   localparam int unsigned SLICE_W = 8;
   // Fraction bits of the path (Q.8) times a Q1.18 term
   localparam int unsigned ROUND_SHIFT = FRAC_W + TRIG_FRAC_W;

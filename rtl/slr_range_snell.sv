@@ -20,6 +20,9 @@ module slr_range_snell
 );
 
   localparam int unsigned REM_SPLIT_W = REM_W / 2;
+  localparam int unsigned SIN_LOW_W = WATER_SIN_W / 2;
+  localparam int unsigned SIN_HIGH_W = WATER_SIN_W - SIN_LOW_W;
+  localparam int unsigned SQUARE_W = 2 * WATER_SIN_W;
   localparam logic [REM_W-1:0] PATH_CONSTANT_LOW = REM_W'(PATH_CONSTANT);
 
   // --------------------------------------------------------------------------
@@ -141,22 +144,30 @@ module slr_range_snell
   // Sine and cosine
   // --------------------------------------------------------------------------
 
-  logic                     sine_valid_s1;
-  logic                     square_valid_s2;
-  logic [  WATER_SIN_W-1:0] sin_s1;
-  logic [2*WATER_SIN_W-1:0] square_s2;
-  logic [   RADICAND_W-1:0] sqrt_in_radicand;
-  logic                     sqrt_out_valid;
-  logic [       ROOT_W-1:0] sqrt_out_root;
-  logic                     sqrt_out_tag;
+  logic                    sine_valid_s1;
+  logic                    part_valid_s2;
+  logic                    square_valid_s3;
+  logic [ WATER_SIN_W-1:0] sin_s1;
+  logic [  SIN_HIGH_W-1:0] sin_high;
+  logic [   SIN_LOW_W-1:0] sin_low;
+  logic [2*SIN_HIGH_W-1:0] high_high_s2;
+  logic [ WATER_SIN_W-1:0] high_low_s2;
+  logic [ 2*SIN_LOW_W-1:0] low_low_s2;
+  logic [    SQUARE_W-1:0] square_s3;
+  logic [  RADICAND_W-1:0] sqrt_in_radicand;
+  logic                    sqrt_out_valid;
+  logic [      ROOT_W-1:0] sqrt_out_root;
+  logic                    sqrt_out_tag;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sine_valid_s1   <= 1'b0;
-      square_valid_s2 <= 1'b0;
+      part_valid_s2   <= 1'b0;
+      square_valid_s3 <= 1'b0;
     end else begin
       sine_valid_s1   <= sine_out_valid;
-      square_valid_s2 <= sine_valid_s1;
+      part_valid_s2   <= sine_valid_s1;
+      square_valid_s3 <= part_valid_s2;
     end
   end
 
@@ -166,13 +177,27 @@ module slr_range_snell
     end
   end
 
+  // Square in partial products of the sine's halves, summed a stage later
+  assign sin_high = sin_s1[WATER_SIN_W-1:SIN_LOW_W];
+  assign sin_low  = sin_s1[SIN_LOW_W-1:0];
+
   always_ff @(posedge clk) begin
     if (sine_valid_s1) begin
-      square_s2 <= sin_s1 * sin_s1;
+      high_high_s2 <= sin_high * sin_high;
+      high_low_s2  <= sin_high * sin_low;
+      low_low_s2   <= sin_low * sin_low;
     end
   end
 
-  assign sqrt_in_radicand = RADICAND_ONE - (RADICAND_W'(square_s2) << 2);
+  always_ff @(posedge clk) begin
+    if (part_valid_s2) begin
+      square_s3 <= (SQUARE_W'(high_high_s2) << (2 * SIN_LOW_W))
+                 + (SQUARE_W'(high_low_s2) << (SIN_LOW_W + 1))
+                 + SQUARE_W'(low_low_s2);
+    end
+  end
+
+  assign sqrt_in_radicand = RADICAND_ONE - (RADICAND_W'(square_s3) << 2);
 
   slr_sqrt #(
       .IN_W (RADICAND_W),
@@ -180,7 +205,7 @@ module slr_range_snell
   ) u_sqrt (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid   (square_valid_s2),
+      .in_valid   (square_valid_s3),
       .in_radicand(sqrt_in_radicand),
       .in_tag     (1'b0),
       .out_valid  (sqrt_out_valid),

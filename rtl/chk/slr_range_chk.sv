@@ -59,8 +59,8 @@ module slr_range_chk
 
   // verilog_format: off
   // Bottom result to range result: input register, products, sums, path
-  // divider, then six stages to the output register
-  localparam int unsigned DEPTH_LATENCY    = 3 + PATH_QUOTIENT_W + 1 + 6;
+  // divider, then seven stages to the output register
+  localparam int unsigned DEPTH_LATENCY    = 3 + PATH_QUOTIENT_W + 1 + 7;
   // Cycles from the end-of-gate pulse (E + 2) to the last allowed cycle
   localparam int unsigned RESULT_DEADLINE  = 120 - GATE_END_LATENCY;
   localparam int unsigned TRACK_DEADLINE   = TRACK_LATENCY - GATE_END_LATENCY;
@@ -447,7 +447,7 @@ bind slr_range slr_range_chk u_slr_range_chk (
     .snell_cos_valid      (u_snell.sqrt_out_valid),
     .depth_constants_used (u_depth.valid_s1),
     .depth_trig_used      (u_depth.valid_s4),
-    .depth_stale_used     (u_depth.valid_s7)
+    .depth_stale_used     (u_depth.valid_s8)
 );
 
 /* verilator lint_on SYNCASYNCNET */

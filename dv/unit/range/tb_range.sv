@@ -15,7 +15,7 @@ module tb_range;
   localparam longint CYCLE_LIMIT     = 2_000_000;
   // Stated latencies: bottom result to range result, surface result to the
   // tracker pulse
-  localparam longint DEPTH_LATENCY   = 28;
+  localparam longint DEPTH_LATENCY   = 29;
   localparam longint TRACK_AFTER     = 3;
   // Earliest bottom result after the end-of-gate pulse
   localparam int     BOTTOM_FIRST    = 40;
