@@ -95,13 +95,16 @@ package slr_spad_pkg;
   } spad_cfg_t;
 
   // Guard bins held before output bin 0: DEAD_BINS rounded up to a whole
-  // word in dead-time mode, none otherwise
+  // word in dead-time mode, none otherwise. The commit rules keep the guard
+  // within the bank, so it fits NUM_BINS_W in every build.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [NUM_BINS_W-1:0] guard_bins(input spad_cfg_t cfg);
     logic [DEAD_W:0] rounded;
     rounded = {1'b0, cfg.dead_bins} + (DEAD_W + 1)'(WORD_BINS - 1);
     rounded[LANE_W-1:0] = '0;
     return (cfg.mode == MODE_DEAD) ? NUM_BINS_W'(rounded) : '0;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // --------------------------------------------------------------------------
   // Frame to histogram units

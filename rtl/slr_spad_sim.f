@@ -4,3 +4,4 @@
 
 rtl/macro/fakeregfile_128x64.sv
 rtl/chk/slr_fifo_chk.sv
+rtl/chk/slr_spad_regs_chk.sv
