@@ -12,9 +12,15 @@ SHELL        := bash
 # Design
 # ------------------------------------------------------------------------------
 TOP           := slr_top
+SPAD_TOP      := slr_spad_top
 RESET_PORT    := rst_n
-BUILDS        := large small
+BUILDS        := large small spad
+LINT_BUILDS   := $(BUILDS) spad_reduced
 SYNTH_BUILD   := large
+SPAD_BUILD    := spad
+
+# Builds whose name starts with spad are the SPAD histogrammer's
+top_of         = $(if $(filter spad%,$(1)),$(SPAD_TOP),$(TOP))
 
 build_list     = rtl/slr_$(1).f
 MACRO_MODELS  := $(sort $(wildcard rtl/macro/*.sv))
@@ -22,6 +28,8 @@ MACROS        := $(filter fake%,$(basename $(notdir $(MACRO_MODELS))))
 LINT_WAIVERS  := rtl/lint/waivers.vlt
 SDC           := syn/slr_top.sdc
 LAYOUT_CONFIG := syn/config.mk
+SPAD_SDC      := syn/slr_spad_top.sdc
+SPAD_CONFIG   := syn/spad_config.mk
 
 BUILD_DIR     := build
 JOBS          ?= $(shell nproc)
@@ -48,8 +56,8 @@ SPACE := $(subst ,, )
 
 require = test -f $(1) || { echo "error: $(1) is missing" >&2; exit 1; }
 
-.PHONY: all lint elab test test-verilator coverage formal synth pnr accuracy range-accuracy mutants clean
-.PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint elab test test-verilator coverage formal synth synth-spad pnr accuracy range-accuracy mutants clean
+.PHONY: $(addprefix lint-,$(LINT_BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
 
@@ -60,14 +68,14 @@ all: lint elab test
 # parameter values and redundant for others.
 SLANG_WARNINGS := -Wextra -Wno-useless-cast -Werror
 
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(LINT_BUILDS))
 
-$(addprefix lint-,$(BUILDS)): lint-%:
+$(addprefix lint-,$(LINT_BUILDS)): lint-%:
 	@$(call require,$(call build_list,$*))
 	@$(call require,$(LINT_WAIVERS))
-	verilator --lint-only -Wall --top-module $(TOP) $(LINT_WAIVERS) \
+	verilator --lint-only -Wall --top-module $(call top_of,$*) $(LINT_WAIVERS) \
 	  -f $(call build_list,$*) $(MACRO_MODELS)
-	slang -q --top $(TOP) $(SLANG_WARNINGS) \
+	slang -q --top $(call top_of,$*) $(SLANG_WARNINGS) \
 	  -f $(call build_list,$*) $(MACRO_MODELS)
 
 # ------------------------------------------------------------------------------
@@ -78,7 +86,7 @@ elab: $(addprefix elab-,$(BUILDS))
 $(addprefix elab-,$(BUILDS)): elab-%:
 	@$(call require,$(call build_list,$*))
 	mkdir -p $(BUILD_DIR)/elab
-	$(call elab_cmd,$(call build_list,$*),$(TOP),$(MACRO_MODELS),$(MACROS)) \
+	$(call elab_cmd,$(call build_list,$*),$(call top_of,$*),$(MACRO_MODELS),$(MACROS)) \
 	  2>&1 | tee $(BUILD_DIR)/elab/$*.log
 
 # ------------------------------------------------------------------------------
@@ -221,6 +229,17 @@ synth:
 	$(call synth_cmd,$(call build_list,$(SYNTH_BUILD)),$(TOP),$(SDC),$(BUILD_DIR)/synth,$(SLOW_LIBS) $(MACRO_LIBS),$(DONT_USE),$(RESET_PORT),$(JOBS)) \
 	  2>&1 | tee $(BUILD_DIR)/synth/synth.log
 	$(PYTHON) $(synth_report) $(BUILD_DIR)/synth --top $(TOP) --config $(LAYOUT_CONFIG)
+
+# The SPAD histogrammer's shipped build, slow corner
+synth-spad:
+	@$(call require,$(call build_list,$(SPAD_BUILD)))
+	@$(call require,$(SPAD_SDC))
+	@$(foreach library,$(SLOW_LIBS) $(MACRO_LIBS),$(call require,$(library));)
+	rm -rf $(BUILD_DIR)/synth-spad
+	mkdir -p $(BUILD_DIR)/synth-spad
+	$(call synth_cmd,$(call build_list,$(SPAD_BUILD)),$(SPAD_TOP),$(SPAD_SDC),$(BUILD_DIR)/synth-spad,$(SLOW_LIBS) $(MACRO_LIBS),$(DONT_USE),$(RESET_PORT),$(JOBS)) \
+	  2>&1 | tee $(BUILD_DIR)/synth-spad/synth.log
+	$(PYTHON) $(synth_report) $(BUILD_DIR)/synth-spad --top $(SPAD_TOP) --config $(SPAD_CONFIG)
 
 # ------------------------------------------------------------------------------
 # Layout

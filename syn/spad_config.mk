@@ -1,0 +1,58 @@
+# ==============================================================================
+# spad_config.mk : OpenROAD flow settings for slr_spad_top on ASAP7
+# ==============================================================================
+
+# ------------------------------------------------------------------------------
+# Design
+# ------------------------------------------------------------------------------
+export PLATFORM            = asap7
+export DESIGN_NAME         = slr_spad_top
+export DESIGN_NICKNAME     = slr_spad_top_$(SLR_BUILD)
+
+SLR_ROOT                  := $(abspath $(dir $(DESIGN_CONFIG))..)
+SLR_BUILD                 ?= spad
+SLR_FILE_LIST             := $(SLR_ROOT)/rtl/slr_$(SLR_BUILD).f
+
+export VERILOG_FILES       = $(addprefix $(SLR_ROOT)/,$(filter %.sv %.v,$(shell sed -e 's@//.*@@' $(SLR_FILE_LIST))))
+export SDC_FILE            = $(SLR_ROOT)/syn/slr_spad_top.sdc
+
+# The layout starts from the netlist of the project's own synthesis step.
+export SYNTH_NETLIST_FILES = $(SLR_NETLIST)
+
+# ------------------------------------------------------------------------------
+# Corners
+# ------------------------------------------------------------------------------
+export CORNER              = WC
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ------------------------------------------------------------------------------
+# Macros
+# ------------------------------------------------------------------------------
+# Each beam's two banks are two fakeregfile_128x64 each.
+export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+
+export MACRO_PLACE_HALO    = 2 2
+export GDS_ALLOW_EMPTY     = fake.*
+
+# ------------------------------------------------------------------------------
+# Floorplan
+# ------------------------------------------------------------------------------
+export CORE_UTILIZATION   ?= 40
+
+# ------------------------------------------------------------------------------
+# Timing
+# ------------------------------------------------------------------------------
+# Recovery and removal checks are off until placement ends, as for slr_top.
+SLR_DATA_ONLY_TIMING                = $(SLR_ROOT)/syn/data_only_timing.tcl
+export PRE_FLOORPLAN_TCL            = $(SLR_DATA_ONLY_TIMING)
+export PRE_MACRO_PLACE_TCL          = $(SLR_DATA_ONLY_TIMING)
+export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(SLR_DATA_ONLY_TIMING)
+export PRE_IO_PLACEMENT_TCL         = $(SLR_DATA_ONLY_TIMING)
+export PRE_GLOBAL_PLACE_TCL         = $(SLR_DATA_ONLY_TIMING)
+
+export HOLD_SLACK_MARGIN            = 20
+
+export POST_FINAL_REPORT_TCL        = $(SLR_ROOT)/syn/signoff_report.tcl
