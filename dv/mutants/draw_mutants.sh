@@ -5,14 +5,22 @@
 # Usage: dv/mutants/draw_mutants.sh UNIT TEST
 # Draws the unit's share from allocation.txt with shuf on a fixed seed and
 # appends the rows to mutants.tsv. Rows already drawn count toward the share
-# and their lines are skipped, so a later draw only adds rows.
+# and their lines are skipped, so a later draw only adds rows. MUTANT_SET=spad
+# draws the SPAD histogrammer's own 30 from spad_allocation.txt into
+# spad_mutants.tsv, with ids starting with S.
 set -euo pipefail
 
 cd "$(git -C "$(dirname "$0")" rev-parse --show-toplevel)"
 here=dv/mutants
 unit=$1
 test=$2
-table=$here/mutants.tsv
+set=${MUTANT_SET:-}
+prefix=${set:+${set}_}
+table=$here/${prefix}mutants.tsv
+left=$here/${prefix}left.tsv
+allocation=$here/${prefix}allocation.txt
+letter=M
+[ -z "$set" ] || letter=S
 seed="sliders-lrp-mutants-$unit"
 
 if [ ! -f "$table" ]; then
@@ -29,13 +37,20 @@ drawn() {
   awk -F'\t' -v u="$unit" -v c="$1" '$2 == u && $3 == c { n++ } END { print n + 0 }' "$table"
 }
 
-read -r glob control datapath < <(awk -v u="$unit" '$1 == u { print $2, $3, $4 }' $here/allocation.txt)
-[ -n "${glob:-}" ] || { echo "draw_mutants: unit $unit not in allocation.txt" >&2; exit 1; }
+if [ ! -f "$left" ]; then
+  {
+    printf '# Rows that left the mutant table, with the reason. Drawing skips their lines.\n'
+    printf 'id\tunit\tclass\tfile\tline\toperator\told\tnew\ttest\treason\n'
+  } > "$left"
+fi
+
+read -r glob control datapath < <(awk -v u="$unit" '$1 == u { print $2, $3, $4 }' "$allocation")
+[ -n "${glob:-}" ] || { echo "draw_mutants: unit $unit not in $allocation" >&2; exit 1; }
 # shellcheck disable=SC2086
 files=$(ls $glob 2>/dev/null || true)
 [ -n "$files" ] || { echo "draw_mutants: no files for $unit" >&2; exit 1; }
 
-next_id=$(awk -F'\t' '$1 ~ /^M[0-9]+$/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 1 }' "$table" $here/left.tsv)
+next_id=$(awk -F'\t' -v l="$letter" '$1 ~ ("^" l "[0-9]+$") { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 1 }' "$table" "$left")
 
 # Candidate lines: logic only, no comments, declarations or assertions
 candidates() {
@@ -65,11 +80,11 @@ draw_class() {
     line=${location#*:}
     line=${line%%:*}
     text=$(sed -n "${line}p" "$file")
-    if awk -F'\t' -v f="$file" -v t="$text" '$4 == f && $7 == t { found = 1 } END { exit !found }' "$table" $here/left.tsv; then
+    if awk -F'\t' -v f="$file" -v t="$text" '$4 == f && $7 == t { found = 1 } END { exit !found }' "$table" "$left"; then
       continue
     fi
     if result=$(apply_operator "$class" "$text"); then
-      printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$unit" "$class" "$file" "$line" \
+      printf '%s%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$letter" "$next_id" "$unit" "$class" "$file" "$line" \
         "${result%%$'\t'*}" "$text" "${result#*$'\t'}" "$test" >> "$table"
       next_id=$((next_id + 1))
       taken=$((taken + 1))

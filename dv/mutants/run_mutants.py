@@ -14,8 +14,12 @@ import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
-TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-WAIVERS = ROOT / "dv" / "mutants" / "waivers.txt"
+# The waveform processor's table and the SPAD histogrammer's, each with its
+# own waivers
+TABLES = (
+    (ROOT / "dv" / "mutants" / "mutants.tsv", ROOT / "dv" / "mutants" / "waivers.txt"),
+    (ROOT / "dv" / "mutants" / "spad_mutants.tsv", ROOT / "dv" / "mutants" / "spad_waivers.txt"),
+)
 WAIVER_LIMIT = 2
 WORK = ROOT / "build" / "mutants"
 PROOF_BUILDS = ("large", "small")
@@ -25,16 +29,28 @@ SHARED = ("dv/tests/cases",)
 
 
 def read_table(units):
-    with open(TABLE) as table:
-        lines = [line for line in table if not line.startswith("#")]
-    rows = list(csv.DictReader(lines, delimiter="\t"))
+    rows = []
+    for path, _ in TABLES:
+        if not path.is_file():
+            continue
+        with open(path) as table:
+            lines = [line for line in table if not line.startswith("#")]
+        rows += list(csv.DictReader(lines, delimiter="\t"))
     return [row for row in rows if not units or row["unit"] in units]
 
 
 def read_waivers():
     """{id: (proof job, reason)}. A waiver stands only on its equivalence proof."""
     waivers = {}
-    for line in WAIVERS.read_text().splitlines():
+    for _, path in TABLES:
+        if path.is_file():
+            waivers.update(read_waiver_file(path))
+    return waivers
+
+
+def read_waiver_file(path):
+    waivers = {}
+    for line in path.read_text().splitlines():
         if not line.strip() or line.startswith("#"):
             continue
         words = line.split(None, 2)
