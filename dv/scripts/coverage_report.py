@@ -20,6 +20,8 @@ LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
 
 RTL_FILE = re.compile(r"^rtl/[^/]+\.sv$")
+# The SPAD histogrammer's files, which meet the targets on their own as well
+SPAD_FILE = re.compile(r"^rtl/slr_(spad_[^/]+|ram_1r1w)\.sv$")
 CHECKER_FILE = re.compile(r"^rtl/chk/[^/]+\.sv$")
 LOGIC_KEYWORD = re.compile(r"^\s*always(_ff|_comb|_latch)?\b", re.MULTILINE)
 
@@ -369,6 +371,15 @@ def main():
     print(f"{'Total':<32} {line_total.total:>6} {line_total.hit:>6} {line_total.waived:>6} "
           f"{percent_text(line_total):>6}   {branch_total.total:>8} {branch_total.hit:>6} "
           f"{branch_total.waived:>6} {percent_text(branch_total):>6}")
+    spad_lines = Tally()
+    spad_branches = Tally()
+    for file in line_tallies:
+        if SPAD_FILE.match(file):
+            spad_lines.add(line_tallies[file])
+            spad_branches.add(branch_tallies[file])
+    print(f"{'SPAD histogrammer':<32} {spad_lines.total:>6} {spad_lines.hit:>6} "
+          f"{spad_lines.waived:>6} {percent_text(spad_lines):>6}   {spad_branches.total:>8} "
+          f"{spad_branches.hit:>6} {spad_branches.waived:>6} {percent_text(spad_branches):>6}")
     if quiet:
         print()
         print("Files without procedural logic, so without coverage points:")
@@ -428,9 +439,15 @@ def main():
     print()
     passed = 0
     failed = 0
-    for name, tally, target in (("lines", line_total, LINE_TARGET),
-                                ("branches", branch_total, BRANCH_TARGET)):
-        ok, text = check_line(name, tally, target, shared)
+    spad_shared = list(shared)
+    if not spad_lines.total:
+        spad_shared.append("no SPAD histogrammer file measured")
+    for name, tally, target, problems in (
+            ("lines", line_total, LINE_TARGET, shared),
+            ("branches", branch_total, BRANCH_TARGET, shared),
+            ("SPAD histogrammer lines", spad_lines, LINE_TARGET, spad_shared),
+            ("SPAD histogrammer branches", spad_branches, BRANCH_TARGET, spad_shared)):
+        ok, text = check_line(name, tally, target, problems)
         print(text)
         passed += ok
         failed += not ok
