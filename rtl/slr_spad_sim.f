@@ -5,3 +5,5 @@
 rtl/macro/fakeregfile_128x64.sv
 rtl/chk/slr_fifo_chk.sv
 rtl/chk/slr_spad_regs_chk.sv
+rtl/chk/slr_spad_read_chk.sv
+rtl/chk/slr_spad_pack_chk.sv
