@@ -9,6 +9,8 @@ rtl/slr_fifo.sv
 rtl/slr_ram_1r1w.sv
 rtl/slr_spad_log_table.sv
 rtl/slr_spad_regs.sv
+rtl/slr_spad_frame_ctrl.sv
+rtl/slr_spad_frame_bin.sv
 rtl/slr_spad_frame.sv
 rtl/slr_spad_hist.sv
 rtl/slr_spad_read.sv

@@ -7,3 +7,4 @@ rtl/chk/slr_fifo_chk.sv
 rtl/chk/slr_spad_regs_chk.sv
 rtl/chk/slr_spad_read_chk.sv
 rtl/chk/slr_spad_pack_chk.sv
+rtl/chk/slr_spad_frame_chk.sv
