@@ -114,6 +114,16 @@ class Case:
                 "histograms": sum(1 for h in self.model.histograms
                                   if h.handover is not None and not h.lost),
                 "beats": len(beats)}
+        lost = []
+        position = 0
+        for hist in self.model.histograms:
+            if hist.handover is None:
+                continue
+            if hist.lost and hist.raw:
+                lost.append(f"{position}:{len(hist.raw)}")
+            position += len(hist.raw)
+        if lost and self.model.raw_certain:
+            meta["raw_lost"] = ",".join(lost)
         meta.update(self.meta)
         meta["description"] = self.description
         with open(folder / "meta.txt", "w") as handle:

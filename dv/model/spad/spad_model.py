@@ -479,16 +479,32 @@ class Model:
     def bus(self, start, end, valid, codes):
         t = self.time
         pulse_error = False
-        if end:
+        if start:
+            if end:
+                if self.shot is not None:
+                    self._end_shot(t)
+                elif self.enable:
+                    pulse_error = True
+            elif self.shot is not None:
+                pulse_error = True
+                self._end_shot(t - 1)
+            self._start_shot(t)
+        stray = self._events(valid, codes)
+        if end and not start:
+            # The events of an end-only cycle belong to the shot that it closes.
             if self.shot is not None:
                 self._end_shot(t)
             elif self.enable:
                 pulse_error = True
-        if start:
-            if self.shot is not None:
-                pulse_error = True
-                self._end_shot(t - 1)
-            self._start_shot(t)
+        if pulse_error or stray:
+            self._count("framing", int(pulse_error) + int(stray))
+        if start or end or valid:
+            self.last_activity = t
+        self._examine_enable(t)
+        self.time += 1
+        self.bus_cycles += 1
+
+    def _events(self, valid, codes):
         stray = False
         mask = self.active.beam_mask
         for beam in range(self.build.beams):
@@ -502,13 +518,7 @@ class Model:
                 self._bin_event(beam, codes[beam])
             else:
                 self._count("events_dropped")
-        if pulse_error or stray:
-            self._count("framing", int(pulse_error) + int(stray))
-        if start or end or valid:
-            self.last_activity = t
-        self._examine_enable(t)
-        self.time += 1
-        self.bus_cycles += 1
+        return stray
 
     def idle(self, cycles):
         self._examine_enable(self.time)
