@@ -5,23 +5,23 @@
 module slr_spad_frame
   import slr_spad_pkg::*;
 (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    input  logic                                    tdc_shot_start,
-    input  logic                                    tdc_shot_end,
-    input  logic               [BEAMS-1:0]          tdc_event_valid,
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  logic                                       tdc_shot_start,
+    input  logic                                       tdc_shot_end,
+    input  logic               [BEAMS-1:0]             tdc_event_valid,
     input  logic               [BEAMS-1:0][CODE_W-1:0] tdc_event_code,
-    input  logic               [TOD_W-1:0]          tod_time,
-    input  logic                                    regs_frame_enable,
-    input  spad_cfg_t                               regs_frame_cfg,
-    output logic                                    frame_regs_cfg_take,
-    output spad_frame_status_t                      frame_regs_status,
-    output spad_frame_counts_t                      frame_regs_counts,
-    output spad_bin_event_t    [BEAMS-1:0]          frame_hist_event,
-    output spad_hist_desc_t                         frame_read_desc,
-    output logic                                    frame_read_desc_valid,
-    input  logic                                    read_frame_done,
-    input  logic                                    read_frame_init_done
+    input  logic               [TOD_W-1:0]             tod_time,
+    input  logic                                       regs_frame_enable,
+    input  spad_cfg_t                                  regs_frame_cfg,
+    output logic                                       frame_regs_cfg_take,
+    output spad_frame_status_t                         frame_regs_status,
+    output spad_frame_counts_t                         frame_regs_counts,
+    output spad_bin_event_t    [BEAMS-1:0]             frame_hist_event,
+    output spad_hist_desc_t                            frame_read_desc,
+    output logic                                       frame_read_desc_valid,
+    input  logic                                       read_frame_done,
+    input  logic                                       read_frame_init_done
 );
 
   localparam int unsigned BANKS = 2;
@@ -41,14 +41,14 @@ module slr_spad_frame
 
   // ENABLE and the settings are registered with the bus, so a shot start
   // sees the values in use in its own port cycle
-  logic                         start_s1;
-  logic                         end_s1;
-  logic [BEAMS-1:0]             valid_s1;
-  logic [BEAMS-1:0][CODE_W-1:0] code_s1;
-  logic [TOD_W-1:0]             tod_s1;
-  logic                         enable_s1;
-  logic                         enable_s2;
-  spad_cfg_t                    cfg_s1;
+  logic                              start_s1;
+  logic                              end_s1;
+  logic      [BEAMS-1:0]             valid_s1;
+  logic      [BEAMS-1:0][CODE_W-1:0] code_s1;
+  logic      [TOD_W-1:0]             tod_s1;
+  logic                              enable_s1;
+  logic                              enable_s2;
+  spad_cfg_t                         cfg_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -83,22 +83,22 @@ module slr_spad_frame
   // Shot and bank control
   // --------------------------------------------------------------------------
 
-  logic                                    ctrl_frame_shot_s1;
-  logic                                    ctrl_frame_drop_s1;
-  logic                                    ctrl_frame_idle_s1;
-  logic                                    ctrl_frame_bank_s1;
-  logic      [BEAMS-1:0]                   ctrl_frame_mask_s1;
-  logic      [BANKS-1:0]                   ctrl_bin_clear_s1;
-  logic                                    ctrl_frame_count_shot_s1;
-  logic                                    ctrl_frame_count_drop_s1;
-  logic                                    ctrl_frame_pulse_error_s1;
-  spad_cfg_t [BANKS-1:0]                   ctrl_frame_bank_cfg;
+  logic                                            ctrl_frame_shot_s1;
+  logic                                            ctrl_frame_drop_s1;
+  logic                                            ctrl_frame_idle_s1;
+  logic                                            ctrl_frame_bank_s1;
+  logic      [BEAMS-1:0]                           ctrl_frame_mask_active;
+  logic      [BANKS-1:0]                           ctrl_bin_clear_s1;
+  logic                                            ctrl_frame_count_shot_s1;
+  logic                                            ctrl_frame_count_drop_s1;
+  logic                                            ctrl_frame_pulse_error_s1;
+  spad_cfg_t [BANKS-1:0]                           ctrl_frame_bank_cfg;
   // The bank states are read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      [BANKS-1:0]                   ctrl_frame_bank_accum;
-  logic      [BANKS-1:0]                   ctrl_frame_bank_closed;
-  logic      [BANKS-1:0]                   ctrl_frame_bank_readout;
-  logic      [BANKS-1:0]                   ctrl_frame_bank_drained;
+  logic      [BANKS-1:0]                           ctrl_frame_bank_accum;
+  logic      [BANKS-1:0]                           ctrl_frame_bank_closed;
+  logic      [BANKS-1:0]                           ctrl_frame_bank_readout;
+  logic      [BANKS-1:0]                           ctrl_frame_bank_drained;
   /* verilator lint_on UNUSEDSIGNAL */
   logic      [BANKS-1:0][BEAMS-1:0][PREGATE_W-1:0] bin_ctrl_pregate;
 
@@ -118,7 +118,7 @@ module slr_spad_frame
       .ctrl_frame_drop_s1       (ctrl_frame_drop_s1),
       .ctrl_frame_idle_s1       (ctrl_frame_idle_s1),
       .ctrl_frame_bank_s1       (ctrl_frame_bank_s1),
-      .ctrl_frame_mask_s1       (ctrl_frame_mask_s1),
+      .ctrl_frame_mask_active   (ctrl_frame_mask_active),
       .ctrl_bin_clear_s1        (ctrl_bin_clear_s1),
       .ctrl_frame_count_shot_s1 (ctrl_frame_count_shot_s1),
       .ctrl_frame_count_drop_s1 (ctrl_frame_count_drop_s1),
@@ -138,12 +138,14 @@ module slr_spad_frame
   // Event classes
   // --------------------------------------------------------------------------
 
+  // Events of accepted shots are masked with their histogram's settings in
+  // the next stage, where those settings are at hand
   logic [BEAMS-1:0] events_seen_s1;
   logic [BEAMS-1:0] events_binned_s1;
   logic             stray_error_s1;
 
-  assign events_seen_s1   = valid_s1 & ctrl_frame_mask_s1;
-  assign events_binned_s1 = ctrl_frame_shot_s1 ? events_seen_s1 : '0;
+  assign events_seen_s1   = valid_s1 & ctrl_frame_mask_active;
+  assign events_binned_s1 = ctrl_frame_shot_s1 ? valid_s1 : '0;
   assign stray_error_s1   = ctrl_frame_idle_s1 && (|events_seen_s1);
 
   // --------------------------------------------------------------------------
@@ -177,13 +179,15 @@ module slr_spad_frame
   end
 
   // Settings of the histogram of this stage's shot
-  spad_cfg_t                 cfg_s2;
-  logic                      any_valid_s2;
-  logic     [NUM_BINS_W-1:0] guard_s3;
-  logic     [NUM_BINS_W-1:0] num_bins_s3;
+  spad_cfg_t                  cfg_s2;
+  logic      [     BEAMS-1:0] enabled_s2;
+  logic                       any_valid_s2;
+  logic      [NUM_BINS_W-1:0] guard_s3;
+  logic      [NUM_BINS_W-1:0] num_bins_s3;
 
   assign cfg_s2       = ctrl_frame_bank_cfg[bank_s2];
-  assign any_valid_s2 = |valid_s2;
+  assign enabled_s2   = valid_s2 & cfg_s2.beam_mask;
+  assign any_valid_s2 = |enabled_s2;
 
   always_ff @(posedge clk) begin
     if (any_valid_s2) begin
@@ -192,15 +196,15 @@ module slr_spad_frame
     end
   end
 
-  logic [BEAMS-1:0]                             in_gate_s4;
-  logic [BEAMS-1:0]                             out_gate_s4;
+  logic [BEAMS-1:0]                           in_gate_s4;
+  logic [BEAMS-1:0]                           out_gate_s4;
   logic [BEAMS-1:0][BANKS-1:0][PREGATE_W-1:0] bin_pregate_beam;
 
   for (genvar beam = 0; beam < BEAMS; beam++) begin : g_bin
     slr_spad_frame_bin u_bin (
         .clk                    (clk),
         .rst_n                  (rst_n),
-        .frame_bin_valid_s2     (valid_s2[beam]),
+        .frame_bin_valid_s2     (enabled_s2[beam]),
         .frame_bin_code_s2      (code_s2[beam]),
         .frame_bin_gate_start_s2(cfg_s2.gate_start[beam]),
         .frame_bin_shift_s2     (cfg_s2.bin_shift),

@@ -7,19 +7,19 @@ module slr_spad_frame_bin
 #(
     localparam int unsigned BANKS = 2
 ) (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  logic                                   frame_bin_valid_s2,
-    input  logic            [    CODE_W-1:0]       frame_bin_code_s2,
-    input  logic            [    CODE_W-1:0]       frame_bin_gate_start_s2,
-    input  logic            [   SHIFT_W-1:0]       frame_bin_shift_s2,
-    input  logic                                   frame_bin_bank_s2,
-    input  logic            [NUM_BINS_W-1:0]       frame_bin_guard_s3,
-    input  logic            [NUM_BINS_W-1:0]       frame_bin_num_bins_s3,
-    input  logic            [     BANKS-1:0]       ctrl_bin_clear_s1,
-    output spad_bin_event_t                        bin_hist_event_s4,
-    output logic                                   bin_frame_in_gate_s4,
-    output logic                                   bin_frame_out_gate_s4,
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic                                            frame_bin_valid_s2,
+    input  logic            [    CODE_W-1:0]                frame_bin_code_s2,
+    input  logic            [    CODE_W-1:0]                frame_bin_gate_start_s2,
+    input  logic            [   SHIFT_W-1:0]                frame_bin_shift_s2,
+    input  logic                                            frame_bin_bank_s2,
+    input  logic            [NUM_BINS_W-1:0]                frame_bin_guard_s3,
+    input  logic            [NUM_BINS_W-1:0]                frame_bin_num_bins_s3,
+    input  logic            [     BANKS-1:0]                ctrl_bin_clear_s1,
+    output spad_bin_event_t                                 bin_hist_event_s4,
+    output logic                                            bin_frame_in_gate_s4,
+    output logic                                            bin_frame_out_gate_s4,
     output logic            [     BANKS-1:0][PREGATE_W-1:0] bin_ctrl_pregate
 );
 
@@ -37,7 +37,7 @@ module slr_spad_frame_bin
   logic                     bank_s3;
 
   assign difference = $signed({1'b0, frame_bin_code_s2}) - $signed({1'b0, frame_bin_gate_start_s2});
-  assign shifted    = difference >>> frame_bin_shift_s2;
+  assign shifted = difference >>> frame_bin_shift_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -7,35 +7,35 @@ module slr_spad_frame_ctrl
 #(
     localparam int unsigned BANKS = 2
 ) (
-    input  logic                                         clk,
-    input  logic                                         rst_n,
-    input  logic                                         frame_ctrl_start_s1,
-    input  logic                                         frame_ctrl_end_s1,
-    input  logic                                         frame_ctrl_enable_s1,
-    input  logic                                         frame_ctrl_enable_s2,
-    input  logic            [   TOD_W-1:0]               frame_ctrl_tod_s1,
-    input  spad_cfg_t                                    frame_ctrl_cfg_s1,
-    input  logic            [   BANKS-1:0][BEAMS-1:0][PREGATE_W-1:0] bin_ctrl_pregate,
-    input  logic                                         read_frame_done,
-    input  logic                                         read_frame_init_done,
-    output logic                                         ctrl_frame_shot_s1,
-    output logic                                         ctrl_frame_drop_s1,
-    output logic                                         ctrl_frame_idle_s1,
-    output logic                                         ctrl_frame_bank_s1,
-    output logic            [   BEAMS-1:0]               ctrl_frame_mask_s1,
-    output logic            [   BANKS-1:0]               ctrl_bin_clear_s1,
-    output logic                                         ctrl_frame_count_shot_s1,
-    output logic                                         ctrl_frame_count_drop_s1,
-    output logic                                         ctrl_frame_pulse_error_s1,
-    output spad_cfg_t       [   BANKS-1:0]               ctrl_frame_bank_cfg,
-    output logic            [   BANKS-1:0]               ctrl_frame_bank_accum,
-    output logic            [   BANKS-1:0]               ctrl_frame_bank_closed,
-    output logic            [   BANKS-1:0]               ctrl_frame_bank_readout,
-    output logic            [   BANKS-1:0]               ctrl_frame_bank_drained,
-    output logic                                         frame_regs_cfg_take,
-    output spad_frame_status_t                           frame_regs_status,
-    output spad_hist_desc_t                              frame_read_desc,
-    output logic                                         frame_read_desc_valid
+    input  logic                                                     clk,
+    input  logic                                                     rst_n,
+    input  logic                                                     frame_ctrl_start_s1,
+    input  logic                                                     frame_ctrl_end_s1,
+    input  logic                                                     frame_ctrl_enable_s1,
+    input  logic                                                     frame_ctrl_enable_s2,
+    input  logic               [TOD_W-1:0]                           frame_ctrl_tod_s1,
+    input  spad_cfg_t                                                frame_ctrl_cfg_s1,
+    input  logic               [BANKS-1:0][BEAMS-1:0][PREGATE_W-1:0] bin_ctrl_pregate,
+    input  logic                                                     read_frame_done,
+    input  logic                                                     read_frame_init_done,
+    output logic                                                     ctrl_frame_shot_s1,
+    output logic                                                     ctrl_frame_drop_s1,
+    output logic                                                     ctrl_frame_idle_s1,
+    output logic                                                     ctrl_frame_bank_s1,
+    output logic               [BEAMS-1:0]                           ctrl_frame_mask_active,
+    output logic               [BANKS-1:0]                           ctrl_bin_clear_s1,
+    output logic                                                     ctrl_frame_count_shot_s1,
+    output logic                                                     ctrl_frame_count_drop_s1,
+    output logic                                                     ctrl_frame_pulse_error_s1,
+    output spad_cfg_t          [BANKS-1:0]                           ctrl_frame_bank_cfg,
+    output logic               [BANKS-1:0]                           ctrl_frame_bank_accum,
+    output logic               [BANKS-1:0]                           ctrl_frame_bank_closed,
+    output logic               [BANKS-1:0]                           ctrl_frame_bank_readout,
+    output logic               [BANKS-1:0]                           ctrl_frame_bank_drained,
+    output logic                                                     frame_regs_cfg_take,
+    output spad_frame_status_t                                       frame_regs_status,
+    output spad_hist_desc_t                                          frame_read_desc,
+    output logic                                                     frame_read_desc_valid
 );
 
   localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
@@ -65,21 +65,21 @@ module slr_spad_frame_ctrl
   // State
   // --------------------------------------------------------------------------
 
-  bank_state_e                 bank_state_q [BANKS];
-  logic        [  DRAIN_W-1:0] drain_q      [BANKS];
-  hist_slot_t                  slot_q       [BANKS];
-  logic                        older_q;
-  logic                        shot_open_q;
-  logic                        shot_accepted_q;
-  logic        [    SEQ_W-1:0] seq_q;
-  logic        [   DROP_W-1:0] dropped_q;
-  logic        [    BEAMS-1:0] mask_active_q;
+  bank_state_e               bank_state_q    [BANKS];
+  logic        [DRAIN_W-1:0] drain_q         [BANKS];
+  hist_slot_t                slot_q          [BANKS];
+  logic                      older_q;
+  logic                      shot_open_q;
+  logic                      shot_accepted_q;
+  logic        [  SEQ_W-1:0] seq_q;
+  logic        [ DROP_W-1:0] dropped_q;
+  logic        [  BEAMS-1:0] mask_active_q;
 
-  logic        [    BANKS-1:0] bank_free;
-  logic        [    BANKS-1:0] bank_accum;
-  logic        [    BANKS-1:0] bank_closed;
-  logic        [    BANKS-1:0] bank_readout;
-  logic        [    BANKS-1:0] bank_drained;
+  logic        [  BANKS-1:0] bank_free;
+  logic        [  BANKS-1:0] bank_accum;
+  logic        [  BANKS-1:0] bank_closed;
+  logic        [  BANKS-1:0] bank_readout;
+  logic        [  BANKS-1:0] bank_drained;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_flags
     assign bank_free[bank]    = (bank_state_q[bank] == BANK_FREE);
@@ -183,7 +183,8 @@ module slr_spad_frame_ctrl
     end
   end
 
-  // Beam mask of the active settings, for events outside any histogram
+  // Beam mask of the active settings, for events outside any histogram. No
+  // histogram opens in a cycle whose events are counted with it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mask_active_q <= '1;
@@ -200,7 +201,7 @@ module slr_spad_frame_ctrl
   assign ctrl_frame_drop_s1        = start_live ? drop : (shot_open_q && !shot_accepted_q);
   assign ctrl_frame_idle_s1        = frame_ctrl_enable_s1 && !start_live && !shot_open_q;
   assign ctrl_frame_bank_s1        = open ? open_bank : hist_bank;
-  assign ctrl_frame_mask_s1        = open ? frame_ctrl_cfg_s1.beam_mask : mask_active_q;
+  assign ctrl_frame_mask_active    = mask_active_q;
 
   assign ctrl_frame_count_shot_s1  = accept;
   assign ctrl_frame_count_drop_s1  = drop;

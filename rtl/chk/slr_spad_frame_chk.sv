@@ -11,21 +11,21 @@ module slr_spad_frame_chk
 #(
     localparam int unsigned BANKS = 2
 ) (
-    input logic                              clk,
-    input logic                              rst_n,
-    input logic                              tdc_shot_start,
-    input logic                              tdc_shot_end,
-    input spad_bin_event_t [BEAMS-1:0]       frame_hist_event,
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        tdc_shot_start,
+    input logic                        tdc_shot_end,
+    input spad_bin_event_t [BEAMS-1:0] frame_hist_event,
     /* verilator lint_off UNUSEDSIGNAL */
-    input spad_hist_desc_t                   frame_read_desc,
+    input spad_hist_desc_t             frame_read_desc,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                              frame_read_desc_valid,
-    input logic                              frame_regs_cfg_take,
-    input logic                              read_frame_done,
-    input logic            [BANKS-1:0]       ctrl_frame_bank_accum,
-    input logic            [BANKS-1:0]       ctrl_frame_bank_closed,
-    input logic            [BANKS-1:0]       ctrl_frame_bank_readout,
-    input logic            [BANKS-1:0]       ctrl_frame_bank_drained
+    input logic                        frame_read_desc_valid,
+    input logic                        frame_regs_cfg_take,
+    input logic                        read_frame_done,
+    input logic            [BANKS-1:0] ctrl_frame_bank_accum,
+    input logic            [BANKS-1:0] ctrl_frame_bank_closed,
+    input logic            [BANKS-1:0] ctrl_frame_bank_readout,
+    input logic            [BANKS-1:0] ctrl_frame_bank_drained
 );
 
   // Cycles from the port to frame_hist_event
@@ -82,9 +82,9 @@ module slr_spad_frame_chk
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     a_state_exclusive :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        $onehot0({ctrl_frame_bank_accum[bank], ctrl_frame_bank_closed[bank],
-                  ctrl_frame_bank_readout[bank]}))
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+        {ctrl_frame_bank_accum[bank], ctrl_frame_bank_closed[bank], ctrl_frame_bank_readout[bank]}
+    ))
     else begin
       failures++;
       $error("slr_spad_frame: bank %0d in two states", bank);
