@@ -34,11 +34,12 @@ module slr_spad_pack
   // Word pairs
   // --------------------------------------------------------------------------
 
-  logic              item_header;
-  logic              item_word;
-  logic              item_trailer;
-  logic              pair_open_q;
-  logic [PAIR_W-1:0] pair_first_q;
+  logic                                item_header;
+  logic                                item_word;
+  logic                                item_trailer;
+  logic                                pair_open_q;
+  logic [   PAIR_W-1:0]                pair_first_q;
+  logic [BEAT_BINS-1:0][   CORR_W-1:0] bin_beat;
 
   assign item_header  = pileup_pack_item.valid && (pileup_pack_item.kind == ITEM_HEADER);
   assign item_word    = pileup_pack_item.valid && (pileup_pack_item.kind == ITEM_WORD);
@@ -62,14 +63,17 @@ module slr_spad_pack
     end
   end
 
+  // First word of the pair in the low half of the beat
+  assign bin_beat = {pileup_pack_item.values, pair_first_q};
+
   // --------------------------------------------------------------------------
   // Header and trailer
   // --------------------------------------------------------------------------
 
-  spad_header_beat_t  header_beat;
-  spad_trailer_beat_t trailer_beat;
-  spad_bin_classes_t  classes;
-  logic [PREGATE_W-1:0] pregate;
+  spad_header_beat_t                    header_beat;
+  spad_trailer_beat_t                   trailer_beat;
+  spad_bin_classes_t                    classes;
+  logic               [PREGATE_W-1:0]   pregate;
 
   assign classes = pileup_pack_item.classes;
   assign pregate = read_desc.pregate[pileup_pack_item.beam];
@@ -139,7 +143,7 @@ module slr_spad_pack
     end else if (item_trailer) begin
       beat_data_q <= trailer_beat;
     end else if (item_word && pair_open_q) begin
-      beat_data_q <= {pileup_pack_item.values, pair_first_q};
+      beat_data_q <= bin_beat;
     end
   end
 

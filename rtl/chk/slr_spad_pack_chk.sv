@@ -44,8 +44,17 @@ module slr_spad_pack_chk
   logic                        port_in_packet_q;
   logic        [          3:0] port_beam_q;
 
+  // Clock edges since the start, outside the reset
+  int unsigned                 edges_q = 0;
+
   assign item_valid = pileup_pack_item.valid;
   assign port_take  = m_hist_tvalid && m_hist_tready;
+
+  always @(posedge clk) begin
+    if (edges_q < 2) begin
+      edges_q <= edges_q + 1;
+    end
+  end
 
   // Packet of corrected items
   always_ff @(posedge clk or negedge rst_n) begin
@@ -144,10 +153,10 @@ module slr_spad_pack_chk
   // Stream
   // --------------------------------------------------------------------------
 
-  // Checked from the second cycle of reset, because a start without an
-  // edge on rst_n leaves the queue unknown until the first clock
+  // The queue may hold a random state until the first clock edge, because a
+  // start in reset gives the reset no falling edge
   a_tvalid_reset :
-  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !m_hist_tvalid)
+  assert property (@(posedge clk) edges_q != 0 && !rst_n |-> !m_hist_tvalid)
   else $error("slr_spad_pack: tvalid high in reset");
 
   a_stream_stable :
