@@ -116,6 +116,7 @@ module slr_spad_frame_ctrl
   // Histogram close
   // --------------------------------------------------------------------------
 
+  logic [SHOTS_W-1:0] shots_left_q;
   logic [SHOTS_W-1:0] shots_next;
   logic               shots_full;
   logic               enable_at_end;
@@ -126,7 +127,7 @@ module slr_spad_frame_ctrl
   logic               close_short;
 
   assign shots_next    = slot_q[hist_bank].shots + 1'b1;
-  assign shots_full    = (shots_next == slot_q[hist_bank].cfg.shots);
+  assign shots_full    = (shots_left_q == '0);
 
   // An implicit end belongs to the previous cycle, so it sees ENABLE there
   assign enable_at_end = end_implicit ? frame_ctrl_enable_s2 : frame_ctrl_enable_s1;
@@ -162,6 +163,18 @@ module slr_spad_frame_ctrl
     end else if (end_open) begin
       shot_open_q     <= 1'b0;
       shot_accepted_q <= 1'b0;
+    end
+  end
+
+  // Shot ends still to come after the next one, so that the close does not
+  // wait for an increment and a compare
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shots_left_q <= '0;
+    end else if (open) begin
+      shots_left_q <= frame_ctrl_cfg_s1.shots - 1'b1;
+    end else if (end_accepted && !shots_full) begin
+      shots_left_q <= shots_left_q - 1'b1;
     end
   end
 
