@@ -14,6 +14,9 @@ rtl/slr_spad_frame_bin.sv
 rtl/slr_spad_frame.sv
 rtl/slr_spad_hist.sv
 rtl/slr_spad_read.sv
+rtl/slr_spad_pileup_sums.sv
+rtl/slr_spad_pileup_log.sv
+rtl/slr_spad_pileup_product.sv
 rtl/slr_spad_pileup.sv
 rtl/slr_spad_pack.sv
 rtl/slr_spad_top.sv

@@ -10,3 +10,4 @@ rtl/chk/slr_spad_pack_chk.sv
 rtl/chk/slr_spad_frame_chk.sv
 rtl/chk/slr_ram_1r1w_chk.sv
 rtl/chk/slr_spad_hist_chk.sv
+rtl/chk/slr_spad_pileup_chk.sv
