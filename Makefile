@@ -255,3 +255,4 @@ pnr: $(addprefix pnr-,$(PNR_BUILDS))
 # ------------------------------------------------------------------------------
 clean:
 	rm -rf $(BUILD_DIR)/sim $(BUILD_DIR)/elab $(BUILD_DIR)/synth $(BUILD_DIR)/cov $(BUILD_DIR)/formal $(CASE_DIR)
+include dv/model/spad/spad.mk

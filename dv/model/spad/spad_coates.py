@@ -128,6 +128,8 @@ def tolerance_errors(values, counts, mode, dead_bins, shots, pregate):
     The tolerance is 0.1% or 1/64 count, whichever is larger, for every bin
     with A > h. Returns a list of (bin, fixed, float) tuples.
     """
+    if mode == MODE_RAW:
+        return []
     armed, estimate = coates_float(counts, mode, dead_bins, shots, pregate)
     errors = []
     for j, value in enumerate(values):
