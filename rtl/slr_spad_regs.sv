@@ -84,6 +84,7 @@ module slr_spad_regs
   } counter_e;
 
   localparam int unsigned COUNTERS = CNT_NUMBER;
+  localparam int unsigned COUNTER_SLOTS = 2 ** $clog2(COUNTERS);
   localparam int unsigned INC_W = 8;
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
@@ -438,12 +439,16 @@ module slr_spad_regs
   logic [AXIL_DATA_W-1:0] read_data;
   logic                   read_ok;
   logic [$clog2(COUNTERS)-1:0] read_counter;
+  logic [COUNTER_SLOTS-1:0][COUNTER_W-1:0] counter_slots;
   logic [         BEAM_W-1:0] read_beam;
 
   assign s_axil_arready = rst_n && !r_valid_q;
   assign ar_take = s_axil_arvalid && s_axil_arready;
   assign read_word = s_axil_araddr[WORD_LSB+:REG_WORD_W];
   assign read_counter = $clog2(COUNTERS)'(read_word - WORD_COUNTERS);
+
+  // The select reads zero past the last counter
+  assign counter_slots = (COUNTER_SLOTS * COUNTER_W)'(counter_q);
   assign read_beam = BEAM_W'(read_word - WORD_GATE_START);
 
   always_comb begin
@@ -452,7 +457,7 @@ module slr_spad_regs
     if (read_word >= WORD_GATE_START && read_word < WORD_GATE_START + REG_WORD_W'(BEAMS)) begin
       read_data = 32'(sw_gate_start_q[read_beam]);
     end else if (read_word >= WORD_COUNTERS && read_word < WORD_COUNTERS + REG_WORD_W'(COUNTERS)) begin
-      read_data = counter_q[read_counter];
+      read_data = counter_slots[read_counter];
     end else begin
       case (read_word)
         WORD_ID:        read_data = SPAD_ID;
