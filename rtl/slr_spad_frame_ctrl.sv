@@ -104,12 +104,12 @@ module slr_spad_frame_ctrl
   assign hist_open    = |bank_accum;
   assign hist_bank    = bank_accum[1];
 
-  // A start while disabled is not seen at all, so it neither ends nor opens
-  // a shot
+  // A start while disabled still ends the open shot, but opens none, and
+  // the events of its cycle then belong to no shot
   assign start_live   = frame_ctrl_start_s1 && frame_ctrl_enable_s1;
   assign end_open     = frame_ctrl_end_s1 && shot_open_q;
-  assign end_implicit = start_live && shot_open_q && !frame_ctrl_end_s1;
-  assign end_stray    = frame_ctrl_end_s1 && !shot_open_q;
+  assign end_implicit = frame_ctrl_start_s1 && shot_open_q && !frame_ctrl_end_s1;
+  assign end_stray    = frame_ctrl_end_s1 && !shot_open_q && frame_ctrl_enable_s1;
   assign end_accepted = (end_open || end_implicit) && shot_accepted_q;
 
   // --------------------------------------------------------------------------
@@ -160,7 +160,7 @@ module slr_spad_frame_ctrl
     end else if (start_live) begin
       shot_open_q     <= 1'b1;
       shot_accepted_q <= accept;
-    end else if (end_open) begin
+    end else if (end_open || end_implicit) begin
       shot_open_q     <= 1'b0;
       shot_accepted_q <= 1'b0;
     end
@@ -210,8 +210,12 @@ module slr_spad_frame_ctrl
   // Events of this cycle
   // --------------------------------------------------------------------------
 
-  assign ctrl_frame_shot_s1        = start_live ? accept : (shot_open_q && shot_accepted_q);
-  assign ctrl_frame_drop_s1        = start_live ? drop : (shot_open_q && !shot_accepted_q);
+  logic shot_continues;
+
+  assign shot_continues            = shot_open_q && !frame_ctrl_start_s1;
+
+  assign ctrl_frame_shot_s1        = start_live ? accept : (shot_continues && shot_accepted_q);
+  assign ctrl_frame_drop_s1        = start_live ? drop : (shot_continues && !shot_accepted_q);
   assign ctrl_frame_idle_s1        = frame_ctrl_enable_s1 && !start_live && !shot_open_q;
   assign ctrl_frame_bank_s1        = open ? open_bank : hist_bank;
   assign ctrl_frame_mask_active    = mask_active_q;
