@@ -5,7 +5,7 @@
 module slr_spad_pileup
   import slr_spad_pkg::*;
 #(
-    localparam int LATENCY = 17
+    localparam int LATENCY = 16
 ) (
     input  logic                clk,
     input  logic                rst_n,
@@ -32,10 +32,10 @@ module slr_spad_pileup
   localparam int COUNT_STAGE  = 7;
   localparam int LOG_STAGE    = 10;
   localparam int DIFF_STAGE   = 11;
-  localparam int VALUE_STAGE  = 15;
+  localparam int VALUE_STAGE  = 14;
   // verilog_format: on
 
-  if (LOG_STAGE - CLASS_STAGE != 4 || VALUE_STAGE - DIFF_STAGE != 4
+  if (LOG_STAGE - CLASS_STAGE != 4 || VALUE_STAGE - DIFF_STAGE != 3
       || LATENCY != VALUE_STAGE + 2) begin : g_bad_stages
     $error("slr_spad_pileup: stage numbers disagree with the sub-module latencies");
   end
@@ -337,7 +337,7 @@ module slr_spad_pileup
   end
 
   // --------------------------------------------------------------------------
-  // Stages 12 to 15: corrected values
+  // Stages 12 to 14: corrected values
   // --------------------------------------------------------------------------
 
   logic [WORD_BINS-1:0][CORR_W-1:0] product;
@@ -354,7 +354,7 @@ module slr_spad_pileup
   end
 
   // --------------------------------------------------------------------------
-  // Stage 16: output item
+  // Stage 15: output item
   // --------------------------------------------------------------------------
 
   logic                             word_last;

@@ -7,7 +7,7 @@ module slr_spad_pileup_product
 #(
     localparam int DIFF_W  = LOG_FRAC + 4,
     localparam int SCALE_W = $bits(LN2_Q24) + SHOTS_W,
-    localparam int LATENCY = 4
+    localparam int LATENCY = 3
 ) (
     input  logic               clk,
     input  logic               rst_n,
@@ -18,20 +18,37 @@ module slr_spad_pileup_product
 );
 
   // verilog_format: off
-  localparam int SLICE_W   = 4;
-  localparam int SLICES    = DIFF_W / SLICE_W;
-  localparam int PART_W    = SCALE_W + SLICE_W;
-  localparam int PAIR_W    = SCALE_W + 2 * SLICE_W;
-  localparam int QUAD_W    = SCALE_W + 4 * SLICE_W;
-  localparam int TOTAL_W   = SCALE_W + 8 * SLICE_W + 1;
   // The result is the product plus 2^31, shifted down by 32.
   localparam int ROUND_BIT = 31;
-  localparam int RESULT_SHIFT = 32;
+  localparam int LOW_W     = 32;
+  localparam int TOTAL_W   = DIFF_W + SCALE_W + 1;
+  localparam int HIGH_W    = TOTAL_W - LOW_W;
+  // One term per bit of the difference, and the rounding constant
+  localparam int TERMS     = DIFF_W + 1;
   // verilog_format: on
 
-  if (SLICES != 7) begin : g_bad_slices
-    $error("slr_spad_pileup_product: the adder tree is laid out for seven slices");
-  end
+  // Terms left after each level of 3:2 compressors
+  function automatic int level_terms(int level);
+    int count;
+    count = TERMS;
+    for (int k = 0; k < level; k++) begin
+      count = 2 * (count / 3) + count % 3;
+    end
+    return count;
+  endfunction
+
+  function automatic int tree_levels();
+    int level;
+    level = 0;
+    while (level_terms(level) > 2) begin
+      level++;
+    end
+    return level;
+  endfunction
+
+  localparam int LEVELS = tree_levels();
+
+  typedef logic [TOTAL_W-1:0] term_t;
 
   logic [LATENCY-2:0] valid_q;
 
@@ -44,67 +61,90 @@ module slr_spad_pileup_product
   end
 
   // --------------------------------------------------------------------------
-  // Stage 1: partial products of 4-bit slices
+  // Stage 1: partial products reduced to sum and carry
   // --------------------------------------------------------------------------
 
-  logic [SLICES-1:0][PART_W-1:0] part_q1;
+  for (genvar k = 0; k <= LEVELS; k++) begin : g_level
+    localparam int COUNT = level_terms(k);
+    term_t terms[COUNT];
 
-  always_ff @(posedge clk) begin
-    if (in_valid) begin
-      for (int k = 0; k < SLICES; k++) begin
-        part_q1[k] <= PART_W'(in_diff[k*SLICE_W+:SLICE_W]) * PART_W'(in_scale);
+    if (k == 0) begin : g_products
+      for (genvar b = 0; b < DIFF_W; b++) begin : g_bit
+        assign terms[b] = in_diff[b] ? (term_t'(in_scale) << b) : '0;
+      end
+      assign terms[DIFF_W] = term_t'(1) << ROUND_BIT;
+    end else begin : g_compress
+      localparam int INPUTS = level_terms(k - 1);
+      localparam int GROUPS = INPUTS / 3;
+      localparam int REST   = INPUTS % 3;
+
+      for (genvar g = 0; g < GROUPS; g++) begin : g_group
+        term_t first;
+        term_t second;
+        term_t third;
+
+        assign first             = g_level[k-1].terms[3*g];
+        assign second            = g_level[k-1].terms[3*g+1];
+        assign third             = g_level[k-1].terms[3*g+2];
+        assign terms[2*g]        = first ^ second ^ third;
+        assign terms[2*g+1]      = ((first & second) | (first & third) | (second & third)) << 1;
+      end
+
+      for (genvar r = 0; r < REST; r++) begin : g_rest
+        assign terms[2*GROUPS+r] = g_level[k-1].terms[3*GROUPS+r];
       end
     end
   end
 
+  term_t sum_q1;
+  term_t carry_q1;
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      sum_q1   <= g_level[LEVELS].terms[0];
+      carry_q1 <= g_level[LEVELS].terms[1];
+    end
+  end
+
   // --------------------------------------------------------------------------
-  // Stage 2: pairs of slices
+  // Stage 2: low half of the final add
   // --------------------------------------------------------------------------
 
-  // Slice 6 sits at bit 24, so the rounding constant enters it as 2^7.
-  logic [3:0][PAIR_W-1:0] pair_q2;
+  // The low half only carries into the result
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [LOW_W:0] low_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign low_sum = {1'b0, sum_q1[LOW_W-1:0]} + {1'b0, carry_q1[LOW_W-1:0]};
+
+  logic              low_carry_q2;
+  logic [HIGH_W-1:0] sum_high_q2;
+  logic [HIGH_W-1:0] carry_high_q2;
 
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
-      pair_q2[0] <= PAIR_W'(part_q1[0]) + (PAIR_W'(part_q1[1]) << SLICE_W);
-      pair_q2[1] <= PAIR_W'(part_q1[2]) + (PAIR_W'(part_q1[3]) << SLICE_W);
-      pair_q2[2] <= PAIR_W'(part_q1[4]) + (PAIR_W'(part_q1[5]) << SLICE_W);
-      pair_q2[3] <= PAIR_W'(part_q1[6]) + PAIR_W'(2 ** (ROUND_BIT - 6 * SLICE_W));
+      low_carry_q2  <= low_sum[LOW_W];
+      sum_high_q2   <= sum_q1[TOTAL_W-1:LOW_W];
+      carry_high_q2 <= carry_q1[TOTAL_W-1:LOW_W];
     end
   end
 
   // --------------------------------------------------------------------------
-  // Stage 3: quads of slices
+  // Stage 3: high half and result
   // --------------------------------------------------------------------------
 
-  logic [1:0][QUAD_W-1:0] quad_q3;
+  logic [HIGH_W-1:0] high_sum;
+  logic [CORR_W-1:0] value_q3;
+
+  assign high_sum = sum_high_q2 + carry_high_q2 + HIGH_W'(low_carry_q2);
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      quad_q3[0] <= QUAD_W'(pair_q2[0]) + (QUAD_W'(pair_q2[1]) << (2 * SLICE_W));
-      quad_q3[1] <= QUAD_W'(pair_q2[2]) + (QUAD_W'(pair_q2[3]) << (2 * SLICE_W));
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Stage 4: total and rounding shift
-  // --------------------------------------------------------------------------
-
-  // The bits below 2^32 only carry into the result
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [TOTAL_W-1:0] total;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [ CORR_W-1:0] value_q4;
-
-  assign total = TOTAL_W'(quad_q3[0]) + (TOTAL_W'(quad_q3[1]) << (4 * SLICE_W));
-
-  always_ff @(posedge clk) begin
-    if (valid_q[2]) begin
-      value_q4 <= CORR_W'(total >> RESULT_SHIFT);
+      value_q3 <= CORR_W'(high_sum);
     end
   end
 
   // Output port
-  assign out_value = value_q4;
+  assign out_value = value_q3;
 
 endmodule

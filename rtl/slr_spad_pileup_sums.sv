@@ -224,17 +224,20 @@ module slr_spad_pileup_sums
     end
   end
 
-  logic        [    ACC_W-1:0]               running_q4;
+  logic signed [                ARMED_W-1:0] twice_shots;
+  logic signed [                ARMED_W-1:0] twice_running;
+  logic        [                ARMED_W-1:0] base_q4;
   logic        [WORD_BINS-1:0][OFFSET_W-1:0] offset_q4;
   word_t                                     counts_q4;
-  logic        [  SHOTS_W-1:0]               shots_q4;
+
+  assign twice_shots   = $signed(ARMED_W'({shots_q3, 1'b0}));
+  assign twice_running = $signed(ARMED_W'({running_q, 1'b0}));
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
-      running_q4 <= running_q;
-      offset_q4  <= offset_q3;
-      counts_q4  <= counts_q3;
-      shots_q4   <= shots_q3;
+      base_q4   <= twice_shots - twice_running;
+      offset_q4 <= offset_q3;
+      counts_q4 <= counts_q3;
     end
   end
 
@@ -242,18 +245,13 @@ module slr_spad_pileup_sums
   // Stage 5: twice the armed shots per bin
   // --------------------------------------------------------------------------
 
-  logic signed [                ARMED_W-1:0] twice_shots;
-  logic signed [                ARMED_W-1:0] twice_running;
-  logic        [WORD_BINS-1:0][ARMED_W-1:0] armed_q5;
-  word_t                                    counts_q5;
-
-  assign twice_shots   = $signed(ARMED_W'({shots_q4, 1'b0}));
-  assign twice_running = $signed(ARMED_W'({running_q4, 1'b0}));
+  logic [WORD_BINS-1:0][ARMED_W-1:0] armed_q5;
+  word_t                             counts_q5;
 
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
       for (int l = 0; l < WORD_BINS; l++) begin
-        armed_q5[l] <= twice_shots - twice_running - ARMED_W'($signed(offset_q4[l]));
+        armed_q5[l] <= $signed(base_q4) - ARMED_W'($signed(offset_q4[l]));
       end
       counts_q5 <= counts_q4;
     end
