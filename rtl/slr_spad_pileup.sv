@@ -82,7 +82,7 @@ module slr_spad_pileup
     side_in.last  = read_pileup_item.last;
     side_in.beam  = read_pileup_item.beam;
     side_in.raw   = !(read_desc.cfg.mode inside {MODE_DEAD, MODE_FIRST});
-    side_in.shots = read_desc.cfg.shots;
+    side_in.shots = read_desc.shots;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
