@@ -28,6 +28,10 @@ width):
 * centroid: the sum of (j + 0.5)(c_j - background) over the signal window
   divided by the sum of (c_j - background), pooled over the K histograms.
 
+The signal error of float64 Coates on the same raw histograms is printed
+beside the fixed-point one (bins with A <= h read 0 in it), to tell the
+estimator's own bias from the arithmetic's.
+
 The target: the signal within 3% of the generator's rate and the centroid
 within 0.1 bin of R. Saturated bins read as 0 in the sums, and the number of
 saturated or no-information bins in the signal windows (where the raw count
@@ -46,7 +50,7 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from spad_coates import (CORR_SATURATED, COUNT_MAX, MODE_DEAD, MODE_FIRST,  # noqa: E402
-                         correct_beam, guard_bins)
+                         coates_float, correct_beam, guard_bins)
 
 # ------------------------------------------------------------------------------
 # Conditions
@@ -145,6 +149,7 @@ def run_condition(rng, mode, width, dead_codes, rate, shots):
     high = int(np.ceil(RETURN_BIN + SIGNAL_SIGMAS * SIGMA_BINS))
     window = slice(low, high)
     corrected = np.zeros((count, NUM_BINS))
+    exact = np.zeros((count, NUM_BINS))
     lost = 0
     for index in range(count):
         words, _ = correct_beam(counts[index], mode, dead_bins, shots, int(pregate[index]))
@@ -155,9 +160,13 @@ def run_condition(rng, mode, width, dead_codes, rate, shots):
             counts[index][guard:][window] == 0))
         words[words == CORR_SATURATED] = 0
         corrected[index] = words / 65536.0
+        _, estimate = coates_float(counts[index], mode, dead_bins, shots, int(pregate[index]))
+        exact[index] = np.nan_to_num(estimate)
     signal, centroid = figures(corrected, shots, window)
+    float_signal, _ = figures(exact, shots, window)
     raw_signal, raw_centroid = figures(counts[:, guard:].astype(np.float64), shots, window)
     return {"count": count, "signal": signal, "centroid": centroid, "raw_signal": raw_signal,
+            "float_signal": float_signal,
             "raw_centroid": raw_centroid, "lost": lost, "dead_bins": dead_bins,
             "pregate": float(pregate.mean()) / shots}
 
@@ -174,7 +183,7 @@ def main():
     shot_counts = SHOT_COUNTS[:1] if args.quick else SHOT_COUNTS
     dead_list = DEAD_CODES[:1] if args.quick else DEAD_CODES
     print(f"{'mode':<6}{'width':>6}{'dead':>6}{'d':>5}{'rate':>6}{'N':>6}{'K':>6}"
-          f"{'pre':>6}{'signal':>9}{'error':>8}{'centroid':>10}{'raw error':>11}"
+          f"{'pre':>6}{'signal':>9}{'error':>8}{'float64':>9}{'centroid':>10}{'raw error':>11}"
           f"{'raw cent.':>11}{'lost':>6}  result")
     for mode in MODES:
         for width in WIDTHS:
@@ -201,6 +210,7 @@ def main():
                         print(f"{name:<6}{width:>6}{dead_codes:>6}{f['dead_bins']:>5}"
                               f"{rate:>6.1f}{shots:>6}{f['count']:>6}{f['pregate']:>6.2f}"
                               f"{f['signal']:>9.4f}{100 * error:>7.2f}%"
+                              f"{100 * (f['float_signal'] / rate - 1.0):>8.2f}%"
                               f"{centroid_error:>+10.3f}{100 * raw_error:>10.2f}%"
                               f"{raw_centroid_error:>+11.3f}{f['lost']:>6}  {result}",
                               flush=True)
