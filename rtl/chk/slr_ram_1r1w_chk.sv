@@ -74,14 +74,14 @@ module slr_ram_1r1w_chk #(
   assert property (@(posedge clk) armed && ren |-> !$isunknown(raddr) && int'(raddr) < WORDS)
   else begin
     failures++;
-    $error("slr_ram_1r1w: read address %0h outside %0d words", raddr, WORDS);
+    $error("slr_ram_1r1w: read address %0h outside %0d words", $sampled(raddr), WORDS);
   end
 
   a_write_address :
   assert property (@(posedge clk) armed && wen |-> !$isunknown(waddr) && int'(waddr) < WORDS)
   else begin
     failures++;
-    $error("slr_ram_1r1w: write address %0h outside %0d words", waddr, WORDS);
+    $error("slr_ram_1r1w: write address %0h outside %0d words", $sampled(waddr), WORDS);
   end
 
   // --------------------------------------------------------------------------
@@ -93,7 +93,7 @@ module slr_ram_1r1w_chk #(
   assert property (@(posedge clk) read_last && read_known |-> rdata == read_expect)
   else begin
     failures++;
-    $error("slr_ram_1r1w: read %0h, expected %0h", rdata, read_expect);
+    $error("slr_ram_1r1w: read %h, expected %h", $sampled(rdata), $sampled(read_expect));
   end
 
   // Only the flop array holds its read data between reads

@@ -104,7 +104,7 @@ module slr_spad_hist_chk
   else begin
     failures++;
     $error("slr_spad_hist %0d: event to bank %0d within two cycles of its readout", BEAM,
-           frame_hist_event.bank);
+           $sampled(frame_hist_event.bank));
   end
 
   a_readout_no_update :
@@ -153,7 +153,8 @@ module slr_spad_hist_chk
   else begin
     failures++;
     $error("slr_spad_hist %0d: write %0b bank %0d word %0d, event %0b bank %0d word %0d", BEAM,
-           rmw_valid_s2, rmw_bank_s2, rmw_word_s2, event_valid_q2, event_bank_id_q2, event_word_q2);
+           $sampled(rmw_valid_s2), $sampled(rmw_bank_s2), $sampled(rmw_word_s2),
+           $sampled(event_valid_q2), $sampled(event_bank_id_q2), $sampled(event_word_q2));
   end
 
   // --------------------------------------------------------------------------
@@ -163,16 +164,20 @@ module slr_spad_hist_chk
   // Counts as the events, clears and reads at the ports imply them. A word is
   // known once it has been cleared, and a reset forgets every word, because
   // it drops the updates in flight.
-  word_counts_t shadow_q        [BANKS][BANK_WORDS];
-  bit           shadow_known_q  [BANKS][BANK_WORDS];
-  word_counts_t write_expect_q1;
-  word_counts_t write_expect_q2;
-  bit           write_known_q1;
-  bit           write_known_q2;
-  word_counts_t read_expect_q1;
-  word_counts_t read_expect_q2;
-  bit           read_known_q1;
-  bit           read_known_q2;
+  word_counts_t                   shadow_q        [BANKS][BANK_WORDS];
+  bit                             shadow_known_q  [BANKS][BANK_WORDS];
+  word_counts_t                   write_expect_q1;
+  word_counts_t                   write_expect_q2;
+  bit                             write_known_q1;
+  bit                             write_known_q2;
+  word_counts_t                   read_expect_q1;
+  word_counts_t                   read_expect_q2;
+  bit                             read_known_q1;
+  bit                             read_known_q2;
+  logic                           read_bank_q1;
+  logic                           read_bank_q2;
+  logic         [WORD_ADDR_W-1:0] read_word_q1;
+  logic         [WORD_ADDR_W-1:0] read_word_q2;
 
   function automatic word_counts_t count_event(word_counts_t counts, logic [LANE_W-1:0] lane);
     word_counts_t result;
@@ -212,13 +217,17 @@ module slr_spad_hist_chk
       read_expect_q1 <= shadow_q[read_hist_rd_cmd.bank][read_hist_rd_cmd.word];
       read_known_q2  <= read_known_q1;
       read_expect_q2 <= read_expect_q1;
+      read_bank_q1   <= read_hist_rd_cmd.bank;
+      read_word_q1   <= read_hist_rd_cmd.word;
+      read_bank_q2   <= read_bank_q1;
+      read_word_q2   <= read_word_q1;
 
       // Event
-      write_known_q1 <= frame_hist_event.valid
+      write_known_q1  <= frame_hist_event.valid
           && shadow_known_q[frame_hist_event.bank][frame_hist_event.word];
       write_expect_q1 <= count_event(shadow_q[frame_hist_event.bank][frame_hist_event.word],
                                      frame_hist_event.lane);
-      write_known_q2 <= write_known_q1;
+      write_known_q2  <= write_known_q1;
       write_expect_q2 <= write_expect_q1;
       if (frame_hist_event.valid) begin
         shadow_q[frame_hist_event.bank][frame_hist_event.word] <= count_event(
@@ -244,8 +253,9 @@ module slr_spad_hist_chk
       rmw_valid_s2 && write_known_q2 |-> rmw_data_s2 == write_expect_q2)
   else begin
     failures++;
-    $error("slr_spad_hist %0d: bank %0d word %0d written %0h, expected %0h", BEAM, rmw_bank_s2,
-           rmw_word_s2, rmw_data_s2, write_expect_q2);
+    $error("slr_spad_hist %0d: bank %0d word %0d written %h, expected %h", BEAM,
+           $sampled(rmw_bank_s2), $sampled(rmw_word_s2), $sampled(rmw_data_s2),
+           $sampled(write_expect_q2));
   end
 
   a_read_data :
@@ -253,8 +263,9 @@ module slr_spad_hist_chk
       read_known_q2 |-> hist_read_data == read_expect_q2)
   else begin
     failures++;
-    $error("slr_spad_hist %0d: read data %0h, expected %0h", BEAM, hist_read_data,
-           read_expect_q2);
+    $error("slr_spad_hist %0d: read of bank %0d word %0d gave %h, expected %h", BEAM,
+           $sampled(read_bank_q2), $sampled(read_word_q2), $sampled(hist_read_data),
+           $sampled(read_expect_q2));
   end
 
 endmodule
