@@ -48,11 +48,11 @@ module slr_spad_pileup
   } select_e;
 
   typedef struct packed {
-    spad_item_e        kind;
-    logic              guard;
-    logic              last;
-    logic [BEAM_W-1:0] beam;
-    logic              raw;
+    spad_item_e         kind;
+    logic               guard;
+    logic               last;
+    logic [ BEAM_W-1:0] beam;
+    logic               raw;
     logic [SHOTS_W-1:0] shots;
   } side_t;
 
@@ -74,7 +74,7 @@ module slr_spad_pileup
 
   logic [VALUE_STAGE:0] valid_q;
   side_t                side_q  [VALUE_STAGE+1];
-  side_t               side_in;
+  side_t                side_in;
 
   always_comb begin
     side_in.kind  = read_pileup_item.kind;
@@ -357,7 +357,7 @@ module slr_spad_pileup
   // Stage 15: output item
   // --------------------------------------------------------------------------
 
-  logic                             word_last;
+  logic                             value_word;
   logic [WORD_BINS-1:0][CORR_W-1:0] values;
   logic                             item_valid_q;
   spad_item_e                       item_kind_q;
@@ -366,7 +366,7 @@ module slr_spad_pileup
   logic [WORD_BINS-1:0][CORR_W-1:0] item_values_q;
   spad_bin_classes_t                item_classes_q;
 
-  assign word_last = side_q[VALUE_STAGE].kind == ITEM_WORD;
+  assign value_word = side_q[VALUE_STAGE].kind == ITEM_WORD;
 
   always_comb begin
     for (int l = 0; l < WORD_BINS; l++) begin
@@ -376,7 +376,7 @@ module slr_spad_pileup
         SELECT_SATURATED: values[l] = CORR_SATURATED;
         SELECT_PRODUCT:   values[l] = product[l];
       endcase
-      if (!word_last) begin
+      if (!value_word) begin
         values[l] = '0;
       end
     end
@@ -387,8 +387,8 @@ module slr_spad_pileup
       item_valid_q       <= 1'b0;
       pileup_regs_counts <= '0;
     end else begin
-      item_valid_q       <= valid_q[VALUE_STAGE] && !(word_last && side_q[VALUE_STAGE].guard);
-      pileup_regs_counts <= (valid_q[VALUE_STAGE] && word_last && !side_q[VALUE_STAGE].guard) ?
+      item_valid_q       <= valid_q[VALUE_STAGE] && !(value_word && side_q[VALUE_STAGE].guard);
+      pileup_regs_counts <= (valid_q[VALUE_STAGE] && value_word && !side_q[VALUE_STAGE].guard) ?
           word_counts_q[VALUE_STAGE] : '0;
     end
   end

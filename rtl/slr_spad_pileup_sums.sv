@@ -5,23 +5,23 @@
 module slr_spad_pileup_sums
   import slr_spad_pkg::*;
 #(
-    localparam int ACC_W    = COUNT_W + $clog2(BINS_MAX + 1),
-    localparam int ARMED_W  = ACC_W + 3,
-    localparam int LATENCY  = 5
+    localparam int ACC_W   = COUNT_W + $clog2(BINS_MAX + 1),
+    localparam int ARMED_W = ACC_W + 3,
+    localparam int LATENCY = 5
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic                                  in_valid,
-    input  logic                                  in_header,
-    input  logic                                  in_word,
-    input  logic        [WORD_BINS-1:0][COUNT_W-1:0] in_counts,
-    input  logic                                  in_dead,
-    input  logic                                  in_first,
-    input  logic        [   DEAD_W-1:0]           in_dead_bins,
-    input  logic        [  SHOTS_W-1:0]           in_shots,
-    input  logic        [PREGATE_W-1:0]           in_pregate,
-    output logic        [WORD_BINS-1:0][ARMED_W-1:0] out_armed,
-    output logic        [WORD_BINS-1:0][COUNT_W-1:0] out_counts
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              in_valid,
+    input  logic                              in_header,
+    input  logic                              in_word,
+    input  logic [WORD_BINS-1:0][COUNT_W-1:0] in_counts,
+    input  logic                              in_dead,
+    input  logic                              in_first,
+    input  logic [   DEAD_W-1:0]              in_dead_bins,
+    input  logic [  SHOTS_W-1:0]              in_shots,
+    input  logic [PREGATE_W-1:0]              in_pregate,
+    output logic [WORD_BINS-1:0][ARMED_W-1:0] out_armed,
+    output logic [WORD_BINS-1:0][COUNT_W-1:0] out_counts
 );
 
   // verilog_format: off
@@ -96,12 +96,12 @@ module slr_spad_pileup_sums
   // With d = 4q + r, the four bins that leave the window at word w are the
   // top r lanes of word w - q - 1 and the low 4 - r lanes of word w - q. Tap
   // 0 is the word itself, tap k the word k places back.
-  logic [    TAP_W-1:0]           tap_near;
-  logic [  WORD_W-1:0]            near_word;
-  logic [3*COUNT_W-1:0]           far_word;
-  logic [  WORD_W-1:0]            leaving_word;
-  word_t                          leaving;
-  logic [   LANE_W-1:0]           rotation;
+  logic  [    TAP_W-1:0] tap_near;
+  logic  [   WORD_W-1:0] near_word;
+  logic  [3*COUNT_W-1:0] far_word;
+  logic  [   WORD_W-1:0] leaving_word;
+  word_t                 leaving;
+  logic  [   LANE_W-1:0] rotation;
 
   assign tap_near = TAP_W'(in_dead_bins[DEAD_W-1:LANE_W]);
   assign rotation = in_dead_bins[LANE_W-1:0];
@@ -133,10 +133,10 @@ module slr_spad_pileup_sums
 
   assign leaving = in_dead ? word_t'(leaving_word) : '0;
 
-  word_t                  counts_q1;
-  word_t                  leaving_q1;
-  logic  [SHOTS_W-1:0]    shots_q1;
-  logic  [PREGATE_W-1:0]  start_q1;
+  word_t                 counts_q1;
+  word_t                 leaving_q1;
+  logic  [  SHOTS_W-1:0] shots_q1;
+  logic  [PREGATE_W-1:0] start_q1;
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
@@ -151,11 +151,11 @@ module slr_spad_pileup_sums
   // Stage 2: entering minus leaving, per lane
   // --------------------------------------------------------------------------
 
-  logic        [WORD_BINS-1:0][DIFF_W-1:0] diff_q2;
-  word_t                                   counts_q2;
-  word_t                                   leaving_q2;
-  logic        [  SHOTS_W-1:0]             shots_q2;
-  logic        [PREGATE_W-1:0]             start_q2;
+  logic  [WORD_BINS-1:0][DIFF_W-1:0] diff_q2;
+  word_t                             counts_q2;
+  word_t                             leaving_q2;
+  logic  [  SHOTS_W-1:0]             shots_q2;
+  logic  [PREGATE_W-1:0]             start_q2;
 
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
@@ -245,8 +245,8 @@ module slr_spad_pileup_sums
   // Stage 5: twice the armed shots per bin
   // --------------------------------------------------------------------------
 
-  logic [WORD_BINS-1:0][ARMED_W-1:0] armed_q5;
-  word_t                             counts_q5;
+  logic  [WORD_BINS-1:0][ARMED_W-1:0] armed_q5;
+  word_t                              counts_q5;
 
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
