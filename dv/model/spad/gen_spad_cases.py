@@ -723,6 +723,31 @@ def case_recovery_sets(out):
     return case
 
 
+def recovery_case(seed, mode, width, dead_codes, rate, shots, description):
+    """Enough histograms of one recovery condition on all beams for the target."""
+    rng = np.random.default_rng(seed)
+    case = Case("spad", seed, seed << 12, description, truth_rate=rate,
+                truth_return_bin=RECOVERY_RETURN_BIN)
+    bring_up(case)
+    beams = case.build.beams
+    count = int(np.ceil(RECOVERY_PHOTONS / (rate * shots * beams)))
+    gate = 150 * width
+    returns = [Return(gate + RECOVERY_RETURN_BIN * width, 1.5 * width, rate, 0.002 / width,
+                      gate + 72.0 * width)] * beams
+    dead_bins = dead_codes // width if mode == MODE_DEAD_TIME else 1
+    configure(case, shots=shots, num_bins=64, bin_shift=width.bit_length() - 1, mode=mode,
+              dead_bins=dead_bins, beam_mask=(1 << beams) - 1, gate_start=[gate] * beams)
+    for _ in range(count):
+        stream_shots(case, rng, returns, shots, dead_codes=dead_codes,
+                     first_photon=mode == MODE_FIRST_PHOTON, gap=1)
+        case.drain(50000)
+    case.end(50000)
+    return case
+
+
+RECOVERY_RETURN_BIN = 24.3
+RECOVERY_PHOTONS = 40_000
+
 MODE_DEAD_TIME = 1
 MODE_FIRST_PHOTON = 2
 
@@ -760,6 +785,12 @@ GENERATED = {
     "recovery_sets": case_recovery_sets,
     "pregate_large": lambda out: case_pregate(out, "spad", 61, shots=512),
     "bin_width_large": lambda out: case_bin_width(out, "spad", 62, shots=128),
+    "recovery_rtl_first": lambda out: recovery_case(
+        63, MODE_FIRST_PHOTON, 2, 8, 1.0, 100, "recovery at 1 photon per shot, N = 100, "
+        "first-photon mode, bins of 2 codes, 8-code dead time, all beams"),
+    "recovery_rtl_dead": lambda out: recovery_case(
+        64, MODE_DEAD_TIME, 4, 8, 0.3, 100, "recovery at 0.3 photons per shot, N = 100, "
+        "dead-time mode, bins of 4 codes, 8-code dead time, all beams"),
 }
 
 

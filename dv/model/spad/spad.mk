@@ -42,5 +42,8 @@ test: spad-cases spad-pileup-vectors
 # ------------------------------------------------------------------------------
 # Pile-up recovery
 # ------------------------------------------------------------------------------
-spad-recovery:
-	$(PYTHON) $(SPAD_MODEL_DIR)/spad_recovery.py
+# The two recovery_rtl cases give the figures of beats that the top-level test
+# compares bit-exact with the block's output.
+spad-recovery: spad-cases
+	$(PYTHON) $(SPAD_MODEL_DIR)/spad_recovery.py \
+	  --case $(CASE_DIR)/spad_recovery_rtl_first $(CASE_DIR)/spad_recovery_rtl_dead

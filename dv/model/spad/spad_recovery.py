@@ -28,6 +28,11 @@ width):
 * centroid: the sum of (j + 0.5)(c_j - background) over the signal window
   divided by the sum of (c_j - background), pooled over the K histograms.
 
+With --case, the same figures are taken from the beats of generated cases
+(spad_recovery_rtl_*, meta.txt keys truth_rate and truth_return_bin), which
+the top-level test compares bit-exact with the block's output, so they are
+the block's own figures once that test passes.
+
 The signal error of float64 Coates on the same raw histograms is printed
 beside the fixed-point one (bins with A <= h read 0 in it), to tell the
 estimator's own bias from the arithmetic's.
@@ -49,14 +54,17 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
+from check_spad_cases import packets  # noqa: E402
 from spad_coates import (CORR_SATURATED, COUNT_MAX, MODE_DEAD, MODE_FIRST,  # noqa: E402
                          coates_float, correct_beam, guard_bins)
+from spad_dump import field  # noqa: E402
 
 # ------------------------------------------------------------------------------
 # Conditions
 # ------------------------------------------------------------------------------
 SEED = 91
 PHOTONS_TARGET = 40_000
+PHOTONS_MINIMUM = 10_000
 RATE_TOLERANCE = 0.03
 CENTROID_TOLERANCE = 0.1
 NUM_BINS = 64
@@ -171,10 +179,60 @@ def run_condition(rng, mode, width, dead_codes, rate, shots):
             "pregate": float(pregate.mean()) / shots}
 
 
+def case_figures(folder):
+    """Recovery figures of a case's expected beats and raw words."""
+    folder = Path(folder)
+    meta = dict(line.split(" ", 1) for line in (folder / "meta.txt").read_text().splitlines())
+    rate = float(meta["truth_rate"])
+    return_bin = float(meta["truth_return_bin"])
+    beats = []
+    for line in (folder / "expected.txt").read_text().splitlines():
+        data, last = line.split()
+        beats.append((int(data, 16), int(last)))
+    raw = [int(line.split()[2], 16) for line in (folder / "raw.txt").read_text().splitlines()]
+    corrected = []
+    raw_counts = []
+    position = 0
+    for _, header, body, _ in packets(beats):
+        mode = field(header, 12, 2)
+        guard = guard_bins(mode, field(header, 24, 8))
+        shots = field(header, 48, 11)
+        values = np.array([field(beat, 32 * r, 32) for beat in body for r in range(8)],
+                          dtype=np.float64)
+        values[values == CORR_SATURATED] = 0
+        corrected.append(values / 65536.0)
+        words = raw[position:position + (values.size + guard) // 4]
+        position += len(words)
+        counts = [w >> (16 * lane) & 0xFFFF for w in words for lane in range(4)]
+        raw_counts.append(np.array(counts[guard:], dtype=np.float64))
+    low = int(np.floor(return_bin - SIGNAL_SIGMAS * SIGMA_BINS))
+    high = int(np.ceil(return_bin + SIGNAL_SIGMAS * SIGMA_BINS))
+    window = slice(low, high)
+    signal, centroid = figures(np.array(corrected), shots, window)
+    raw_signal, raw_centroid = figures(np.array(raw_counts), shots, window)
+    photons = rate * shots * len(corrected)
+    error = signal / rate - 1.0
+    problems = []
+    if photons < PHOTONS_MINIMUM:
+        problems.append("too few photons")
+    if abs(error) > RATE_TOLERANCE:
+        problems.append("rate")
+    if abs(centroid - return_bin) > CENTROID_TOLERANCE:
+        problems.append("centroid")
+    result = "pass" if not problems else "FAIL " + ", ".join(problems)
+    print(f"{folder.name:<28} {len(corrected):>4} histograms {photons:>8.0f} photons  "
+          f"signal {signal:.4f} ({100 * error:+.2f}%)  centroid {centroid - return_bin:+.3f}  "
+          f"raw {100 * (raw_signal / rate - 1.0):+.2f}% {raw_centroid - return_bin:+.3f}  "
+          f"{result}")
+    return not problems
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__,
                                      formatter_class=argparse.RawDescriptionHelpFormatter)
     parser.add_argument("--seed", type=int, default=SEED)
+    parser.add_argument("--case", nargs="*", default=[],
+                        help="also take the figures of these case folders")
     parser.add_argument("--quick", action="store_true",
                         help="one shot count, one dead time (a partial run, not the target)")
     args = parser.parse_args()
@@ -214,6 +272,11 @@ def main():
                               f"{centroid_error:>+10.3f}{100 * raw_error:>10.2f}%"
                               f"{raw_centroid_error:>+11.3f}{f['lost']:>6}  {result}",
                               flush=True)
+    for folder in args.case:
+        if case_figures(folder):
+            passed += 1
+        else:
+            failed += 1
     if args.quick:
         print("partial run (--quick): not the recovery target")
     print(f"{passed} passed, {failed} failed")
