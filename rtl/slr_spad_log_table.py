@@ -86,7 +86,8 @@ def module_text(values):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(
+        description="Write the logarithm table of the pile-up correction.")
     parser.add_argument("--out", type=Path, default=DEFAULT_OUT,
                         help="file to write (default: beside this script)")
     parser.add_argument("--check", action="store_true",
