@@ -1,0 +1,421 @@
+=====================================================
+Sliders-LRP SPAD Histogrammer: Verification Plan
+=====================================================
+
+1 Testbench
+===========
+
+``slr_spad_top`` is verified at its ports against the SPAD reference model
+(``dv/model/spad``), which computes every output beat, the raw words of every
+readout and the register values from the commands of a case. The top-level
+testbench ``tb_spad`` (``dv/spad_tb``, file list ``dv/spad_tb/tb_spad.f``)
+runs a case folder given with ``+case=DIR``, or a directed test given with
+``+test=NAME`` whose expected values are taken from the tables of the SPAD
+Histogrammer Interface Specification. The same sources build the shipped
+build (test list build ``spad``) and the reduced build (``spad_reduced``).
+Every run starts ``slr_spad_top`` from a random state drawn from the run's
+seed, and every bound checker is active in every run.
+
+The modules of the testbench are given in the following table.
+
+======================== ==================================================================
+Module                   Function
+======================== ==================================================================
+``tb_spad``              Clock, cycle count, design, end of test, cycle watchdog, verdict
+``tb_spad_stim``         Port drives, case runner, AXI4-Lite master, directed tests
+                         (``dv/spad_tb/tests``)
+``tb_spad_beats``        Histogram stream monitor: every taken beat, compared in order
+                         with ``expected.txt``
+``tb_spad_raw_mon``      Raw monitor, bound to ``read_pileup_item``: every word item
+                         compared in order with ``raw.txt``
+``tb_spad_*_chk``        Bound checkers of section 3 (``dv/spad_tb/chk``)
+``tb_spad_pkg``          Register map, defaults, beat layouts and text parsing
+======================== ==================================================================
+
+The checkers and the raw monitor are bound into ``slr_spad_top`` by
+``dv/spad_tb/chk/tb_spad_bind.sv`` and connect to its ports and to the
+interconnect signals named in section 8 of the specification.
+
+1.1 Cycles and Drives
+---------------------
+
+The clock period is 10 ns. Every input changes 1 ns after a rising edge, so
+a cycle is the interval from one rising edge to the next, and the outputs of
+a cycle are read at the edge that ends it. One process applies all drives,
+so the order in which tasks run within a time step never matters.
+``rst_n`` falls 1 ns after time 0, which starts the asynchronous reset
+whatever the start state, and it stays low until the first command.
+
+1.2 Verdict and Watchdog
+------------------------
+
+Every failed check and every failed assertion counts one error. A run prints
+``TEST PASSED`` only when the count is 0 at the end, and ``TEST FAILED: N
+errors`` otherwise. At the end the monitors print what they compared: beats
+received and expected, raw words seen and listed, handovers checked and
+stored events matched, histograms sent whole.
+
+The watchdog counts cycles, not time. Each command sets a deadline of its own
+length (the cycles of ``reset``, ``idle`` and ``bus``, the MAX of ``drain``,
+``latency`` and ``end``, 256 cycles for a register access, plus 256 quiet
+cycles after ``end``) and 64 cycles of slack beyond it. A directed test has a
+deadline of 400,000 cycles, extended in the same way by each of its waits. A
+run that passes its deadline fails on the watchdog.
+
+2 Case Format
+=============
+
+A case is a folder, committed in ``dv/tests/cases/spad_<name>`` or generated
+into ``build/cases/spad_<name>`` by ``make spad-cases``. The files are given
+in the following table.
+
+================ ====================================================================
+File             Content
+================ ====================================================================
+``meta.txt``     ``key value`` lines: ``build`` (``spad`` or ``spad_reduced``),
+                 ``seed``, ``beams``, ``tod_base`` (hex) and a one-line
+                 ``description``. The testbench checks the build and the beam count.
+``stim.txt``     Commands, run in order; ``#`` starts a comment
+``expected.txt`` Every output beat in order: 64 hex digits of ``m_hist_tdata`` and
+                 ``m_hist_tlast``
+``raw.txt``      Optional. Every word item that the readout sends to the correction,
+                 guard words included: beam and word index (decimal), then the four
+                 counts in 16 hex digits, the count of bin 4\ *w* + 3 on top
+================ ====================================================================
+
+The commands are given in the following table. Numbers of ``write`` and
+``read`` are hex, the others decimal.
+
+=============================== =====================================================
+Command                         Action
+=============================== =====================================================
+``reset N``                     ``rst_n`` low for N cycles (N at least 1), then high
+``idle N``                      N bus cycles without pulse or event
+``bus S E VALID CODE0 ...``     One bus cycle: shot start S, shot end E (0 or 1),
+                                ``tdc_event_valid`` (hex) and one hex code per beam,
+                                beam 0 first
+``write ADDR DATA RESP [STRB]`` AXI4-Lite write with AW and W together (STRB f when
+                                not given); BRESP must equal RESP (0 OKAY, 2 SLVERR)
+``read ADDR DATA MASK RESP``    AXI4-Lite read; RDATA and DATA must agree under MASK
+                                and RRESP must equal RESP
+``ready P``                     From now on ``m_hist_tready`` is high in a cycle with
+                                probability P percent
+``drain COUNT MAX``             Wait until COUNT beats have been received since the
+                                case started, at most MAX cycles
+``latency MAX``                 The first header taken after the most recent ``bus``
+                                line with E = 1 must be taken at most MAX cycles after
+                                that line's cycle
+``end MAX``                     Wait until every beat of ``expected.txt`` has been
+                                received, at most MAX cycles, then 256 cycles in
+                                which no further beat may appear
+=============================== =====================================================
+
+``tod_time`` is ``tod_base`` plus the number of ``bus`` and ``idle`` cycles
+driven before the current one, so the first ``bus`` or ``idle`` cycle of a
+case drives ``tod_base``. It holds during the other commands, which leave
+the event bus idle. ``m_hist_tready`` is high until the first ``ready``
+line. Its random pattern comes from a 32-bit xorshift generator that is
+seeded once from the run's seed and advances every cycle, so it is the same
+in both simulators for a seed. ``rst_n`` is high again from the first command
+that is not ``reset``; the internal reset still holds for the two cycles
+that follow (specification, section 3).
+
+A malformed line stops the run with an error, as does a failed ``drain``,
+``latency`` or ``end`` wait. Commands after an ``end`` run as usual (the
+committed cases read the counters there), and a case without an ``end`` that
+completed fails. A case passes when every command's check held, every beat
+matched, every line of ``raw.txt`` was seen and matched, no assertion failed
+and the watchdog did not fire. A beat mismatch reports the beat index, the
+line of ``expected.txt``, both beats and their decoded fields. At most eight
+differing beats and eight differing raw words are reported in full, and the
+rest are counted.
+
+The raw monitor numbers the words of a packet from 0 at its header, guard
+words first. It also checks the structure of the item stream against the
+settings of the histogram under readout (``read_desc``): the guard flag is
+set on exactly the first ⌈\ ``DEAD_BINS``/4⌉ words in dead-time mode and on
+none otherwise, every packet holds (*B* + *G*)/4 words, and no word or
+trailer falls outside a packet.
+
+3 Bound Checkers
+================
+
+Every property is concurrent SVA with an action block that counts the error.
+No property uses the sequence operators ``or``, ``within`` or ``[->N]``.
+Port checkers derive the internal reset from ``rst_n`` through a two-stage
+model of the synchronizer and read it as sampled at the edge, so the edge
+that ends the reset still sees the outputs of the last reset cycle. The
+interconnect checkers use the design's own internal reset. The reset checker
+starts after the first rising edge, because with a random start state the
+internal reset may already be low at time 0 and its fall then never reaches
+the flops behind it.
+
+The properties are given in the following table. The section numbers are
+those of the interface specification.
+
+=================== ================================ ===========================================================
+Checker             Property                         Asserts
+=================== ================================ ===========================================================
+tb_spad_axil_chk    a_awready_rule, a_wready_rule,   Each ready is high exactly while its half may be taken:
+                    a_arready_rule                   from the reset's end, and again from the cycle after the
+                                                     response handshake (7.1)
+\                   a_bvalid_timing, a_rvalid_timing BVALID in the cycle after the later of AW and W, RVALID in
+                                                     the cycle after AR (7.1)
+\                   a_b_for_taken_write,             A response only for a request taken and not yet answered
+                    a_r_for_taken_read
+\                   a_bvalid_held, a_rvalid_held     A response and its data stable until taken
+\                   a_bresp_legal, a_rresp_legal     OKAY or SLVERR only (7.1)
+\                   a_control_known                  No unknown ready or valid out of reset
+\                   a_awvalid_held, a_wvalid_held,   The testbench's own master side holds its requests
+                    a_arvalid_held
+tb_spad_stream_chk  a_tvalid_held, a_beat_stable     ``m_hist_tvalid`` held and the beat unchanged until taken
+                                                     (6.1)
+\                   a_tvalid_known, a_beat_known     No unknown valid, no unknown bit on a valid beat
+tb_spad_reset_chk   a_awready_reset, a_wready_reset, Every ready and valid of section 3 low during the internal
+                    a_arready_reset,                 reset, so no port takes a transfer
+                    a_bvalid_reset, a_rvalid_reset,
+                    a_tvalid_reset
+tb_spad_bank_chk    a_event_not_in_readout_bank      No ``frame_hist_event`` to the bank under readout, from its
+                                                     ``frame_read_desc_valid`` to ``read_frame_done`` (4.4, 7.4)
+\                   a_read_in_owned_bank,            Readout reads and clears touch the bank under readout only
+                    a_clear_in_owned_bank            (8)
+\                   a_one_bank_in_readout            No handover while a bank is under readout (4.4)
+\                   a_done_after_handover            ``read_frame_done`` only for a bank under readout
+\                   a_no_event_in_clear              No stored event and no handover while the banks are cleared
+                                                     after reset (3)
+\                   a_init_clear_before_done         ``read_frame_init_done`` stays high, with no clear after it
+tb_spad_credit_chk  a_credit_bound                   Items that take a credit (header, first of each pair of
+                                                     output words, trailer) minus ``pack_read_credit`` pulses
+                                                     never exceed ``OUT_QUEUE_DEPTH`` (6.1, 8)
+\                   a_credit_returned_once           No credit returned while none is in use
+tb_spad_order_chk   a_packets_in_order               Taken beats follow the handovers in order: per enabled beam a
+                                                     header (KIND 1, beam, SEQ, NUM_BINS of the descriptor),
+                                                     *B*/8 bin beats without tlast and a trailer (KIND 2, beam,
+                                                     SEQ) with tlast (6.1)
+\                   a_done_per_handover              One ``pack_read_done`` per handover (8)
+tb_spad_event_chk   a_events_conserved               At each handover, every port event of the histogram's shots
+                                                     on an enabled beam in the gate was stored exactly once, in
+                                                     the stored bin of section 4.2 and the handed bank, and
+                                                     nothing else went to that bank (2.1, 4.2, 4.4)
+\                   a_handover_drained               The handover comes at least ``DRAIN_CYCLES`` after the port
+                                                     cycle of the histogram's last shot end (4.4)
+=================== ================================ ===========================================================
+
+The event checker numbers the shot starts at the ports as section 4.1 does
+(every start while ``regs_frame_enable`` is high, accepted or dropped),
+assigns each cycle's events to their shot by the rules of section 2.1 and
+keeps them until the handover of the histogram whose descriptor names them
+(``seq_first`` to ``seq_first`` + ``shots`` − 1). Events of other shots,
+dropped shots included, are discarded there, and any of them stored in a
+bank shows as a difference. A shot start while ENABLE is 0 is taken to leave
+an open shot running (section 4.5), which the specification does not state
+for a start without an end in the same cycle.
+
+3.1 Checkers Against Broken Inputs
+----------------------------------
+
+Each checker was run once on a deliberately broken copy of one of its inputs
+before it was relied on. These are deliberate test bugs: a throw-away bench,
+not committed, wrapped each checker so that it saw the broken copy while the
+design ran unchanged, on one committed case in the simulator (run seed 1,
+shipped build). The broken inputs and the outcome are given in the following
+table. The run without a broken input passed.
+
+=================================== =================== ======================================= ==========
+Broken input                        Case                Property that fired                     Fired
+=================================== =================== ======================================= ==========
+``s_axil_awready`` held high        spad_registers      a_awready_rule                          295 times
+``s_axil_bvalid`` one cycle late    spad_registers      a_bvalid_timing                         40 times
+``s_axil_rvalid`` one cycle late    spad_registers      a_rvalid_timing                         yes
+``m_hist_tvalid`` low after a stall spad_backpressure   a_tvalid_held                           74 times
+``m_hist_tdata`` changed after a    spad_backpressure   a_beat_stable                           74 times
+stall
+``s_axil_arready`` high in reset    spad_reset          a_arready_reset                         12 times
+``m_hist_tvalid`` high in reset     spad_reset          a_tvalid_reset                          12 times
+Event on beam 0 into the bank       spad_back_to_back   a_event_not_in_readout_bank             204 times
+being read
+Read command to the other bank      spad_back_to_back   a_read_in_owned_bank                    204 times
+Clear command to the other bank     spad_back_to_back   a_clear_in_owned_bank                   yes
+Second handover after each done     spad_back_to_back   a_one_bank_in_readout                   3 times
+Second done after each done         spad_back_to_back   a_done_after_handover                   yes
+Event on beam 0 during the clear    spad_smoke          a_no_event_in_clear                     yes
+after reset
+``pack_read_credit`` never pulsed   spad_back_to_back   a_credit_bound                          965 times
+``pack_read_credit`` doubled        spad_back_to_back   a_credit_returned_once                  1 time
+``m_hist_tlast`` held low           spad_back_to_back   a_packets_in_order                      111 times
+``seq_first`` of the descriptor + 1 spad_back_to_back   a_packets_in_order                      24 times
+``pack_read_done`` doubled          spad_back_to_back   a_done_per_handover                     7 times
+Fourth stored event of beam 1       spad_back_to_back   a_events_conserved                      1 time
+removed
+Fourth stored event of beam 1 moved spad_back_to_back   a_events_conserved                      1 time
+to the next lane
+``tdc_shot_end`` four cycles late   spad_back_to_back   a_handover_drained                      1 time
+A raw count + 1                     spad_smoke          raw monitor compare                     yes
+Guard flag cleared                  spad_pregate        raw monitor guard check                 yes
+=================================== =================== ======================================= ==========
+
+An entry of "yes" fired at least once; its count was not kept. A first
+attempt to break ``a_rvalid_timing`` shortened RVALID to one cycle, which
+changes nothing while RREADY is high, so it was replaced by the late RVALID
+above. The broken inputs were not run in Verilator.
+
+4 Tests
+=======
+
+4.1 Directed Tests
+------------------
+
+The directed tests are given in the following table. Each runs in both
+builds, and its expected values are those of the specification's tables and
+rules, never the design's.
+
+================== ===================================================================
+Test               Content
+================== ===================================================================
+regs_access        ID (also at offsets 1 to 3), BUILD, RELEASE; the default of every
+                   setting and the value of every read-only register after reset;
+                   STATUS.CLEARING through the bank clear and clear after it; unused
+                   bits of every setting; every GATE_START apart; byte strobes (one
+                   byte, none, unused bytes); SLVERR and no effect for writes to every
+                   read-only register; SLVERR with data 0 for reads and writes of
+                   unmapped offsets, GATE_START[BEAMS] included
+regs_commit        Each rule of section 7.3 broken once (SHOTS 0 and above the largest
+                   *N*, NUM_BINS 0, below the smallest, above the bank and not a
+                   multiple of 8, MODE 3, DEAD_BINS 0 in dead-time mode, guard beyond
+                   the bank, BEAM_MASK 0) with SLVERR, COMMIT_ERR set, kept by a write
+                   of 0 and cleared by a write of 1; the edges that keep the rules
+                   (guard filling the bank, DEAD_BINS 0 in raw mode, no guard in
+                   first-photon mode, largest *N* with the smallest NUM_BINS);
+                   COMMIT_PENDING set, kept by refused commits and writes; a setting
+                   written while pending changes the software copy only; a shot start
+                   and an event while disabled ignored; the pending commit taken at the
+                   first accepted shot start (STATUS, SEQ_NEXT), and its histogram
+                   checked beat by beat (header fields, raw bins 0, 3 twice in
+                   consecutive cycles and the last bin, a pre-gate event in the
+                   trailer, an event beyond the gate and one on a disabled beam
+                   ignored); header within 64 cycles of the closing shot end; the
+                   counters after it; framing errors; CLEAR_COUNTERS
+reset_ports        Outputs low through a 16-cycle reset and the two synchronizer
+                   cycles; a write, a read, a shot start and an event in the first
+                   cycle after the reset, with every ready high in it and the read
+                   returning the value before the write; reset while a histogram
+                   accumulates; rst_n dropped half way through a cycle during a readout,
+                   outputs low 1 ns later; every setting and counter at its default
+                   after each reset; no beat of the cut histogram after the reset; a
+                   full histogram of one shot after the clear, numbered from 0 again,
+                   checked beat by beat on every beam, so no count survives the resets
+axil_order         AW three and one cycles before W, W three and one cycles before AW,
+                   both together; B and R taken late (OKAY and SLVERR); a read and a
+                   write of one register together (the read returns the old value); a
+                   split write beside a read of another register; back-to-back writes
+                   beside a read whose R is held
+================== ===================================================================
+
+4.2 Model Cases
+---------------
+
+The model cases are listed in ``dv/tests/testlist.txt``. Each committed case
+runs on seeds 1 to 3 in its build, and so does each generated set. The
+coverage of the specification's features is given in the following table
+(tests without a build suffix run in the shipped build, those ending in
+``_reduced`` in the reduced build).
+
+=============================== ==========================================================
+Feature (section)               Tests
+=============================== ==========================================================
+Framing errors (2.1)            spad_framing, spad_framing_reduced, regs_commit
+Reset, clear after reset (3)    spad_reset, spad_reset_reduced, reset_ports, regs_access
+Sequence numbers, time (4.1)    every case (header SEQ and TOD), regs_commit
+Binning, gate, guard (4.2)      spad_smoke, spad_same_bin, spad_bin_width,
+                                spad_bin_width_large, spad_pregate, spad_full_rate_dead;
+                                the event checker in every run
+Count saturation (4.2)          spad_saturation, spad_saturation_reduced
+Close, short histograms (4.3)   spad_short, spad_short_reduced
+Handover, drain (4.4)           spad_back_to_back, spad_word0, spad_latency; the bank and
+                                event checkers in every run
+Drops (4.5)                     spad_drops, spad_drops_reduced, spad_reset
+Correction (5.1, 5.2)           spad_pregate, spad_bin_width, spad_armed_limits,
+                                spad_backpressure, spad_recovery_sets,
+                                spad_recovery_rtl_first, spad_recovery_rtl_dead, the
+                                pile-up unit test spad_pileup
+Bin classes (5.3)               spad_armed_limits, spad_saturation, spad_pileup
+Stream order, timing (6.1)      spad_backpressure, spad_latency, spad_full_rate_raw,
+                                spad_full_rate_dead; the stream, credit and order checkers
+Beat layouts (6.2, 6.3)         every case; regs_commit and reset_ports from the tables
+Register port (7.1)             axil_order, regs_access, reset_ports; the AXI4-Lite checker
+Map and defaults (7.2)          regs_access, spad_registers, spad_registers_reduced
+Commit (7.3)                    regs_commit, spad_settings_midway, spad_registers
+Requests that meet (7.4)        axil_order (read and write together), regs_commit (write
+                                while pending), spad_back_to_back (end and start in one
+                                cycle), spad_same_bin, spad_word0
+Histogram memory unit           spad_hist
+=============================== ==========================================================
+
+4.3 Review Findings
+-------------------
+
+The case that fails on the fault of each review finding of the SPAD
+architecture review is given in the following table.
+
+======= ==================================== ==================================================
+Finding Failing case                         Check that fails
+======= ==================================== ==================================================
+SR-1    spad_latency                         ``latency 64`` after the last shot end of a run
+                                             with no further shot start, and ``end``, which
+                                             fails when that histogram never leaves
+SR-2    spad_word0, spad_back_to_back        Beats and raw words of word 0; a_events_conserved
+                                             and a_event_not_in_readout_bank
+SR-3    spad_pregate, spad_pregate_large     Corrected bins and the trailer's PREGATE in both
+                                             modes, raw words of the guard
+SR-4    spad_bin_width, spad_bin_width_large Corrected bins at BIN_SHIFT 0 to 3 against a dead
+                                             time applied in codes by the generator
+SR-5    spad_recovery_sets,                  Bit-exact beats of seeded photon streams; the
+        spad_recovery_rtl_first,             recovery figures themselves come from
+        spad_recovery_rtl_dead               ``make spad-recovery``
+SR-6    spad_armed_limits,                   Corrected bins and the NO_INFO, SATURATED and
+        spad_armed_limits_reduced            NEGATIVE classes at A = 0, A < 0 and h = A
+SR-7    spad_short, spad_short_reduced       Header SHOTS (true count), SHORT flag and bins
+                                             corrected with the true count
+======= ==================================== ==================================================
+
+5 Targets
+=========
+
+The targets of the block's verification and the make target that measures
+each are given in the following table.
+
+================================== ============================================= ========================
+Target                             Figure                                        Make target
+================================== ============================================= ========================
+Top-level and unit tests           Every test of the SPAD section passes, or is  ``make test``
+                                   listed in ``dv/tests/known_issues.txt``
+Smoke tests in Verilator           spad_smoke, spad_regs_access and the unit     ``make test-verilator``
+                                   smoke tests pass
+Line and branch coverage           90% of the SPAD RTL's lines and branches,     ``make coverage``
+                                   every exclusion with a reason
+Raw histograms                     Bit-exact over every case (raw monitor)       ``make test``
+Corrected counts                   Bit-exact with the model, and within 0.1% or  ``make test``,
+                                   1/64 count of float64 Coates                  ``make spad-cases``
+Pile-up recovery                   Within 3% and 0.1 bin (SR-5)                  ``make spad-recovery``
+================================== ============================================= ========================
+
+6 Runs
+======
+
+The runs behind this plan are given in the following table. Figures of the
+coverage and recovery targets were not measured for it.
+
+=================================================================== =============================================
+Run                                                                 Outcome
+=================================================================== =============================================
+Test runner, simulator, every test whose name starts with spad\_,   101 runs passed, none failed
+every seed (generated sets written by ``make spad-cases``)
+Test runner, Verilator, spad_smoke, spad_regs_access and            3 runs passed
+spad_reset_ports, first seed
+Checkers against broken inputs (section 3.1)                        23 broken inputs caught, the run without one
+                                                                    passed
+=================================================================== =============================================
+
+The 101 runs were taken before the pile-up unit test was added to the list.
+The full SPAD section was not run in Verilator, and ``make coverage`` was not
+run for this plan.
