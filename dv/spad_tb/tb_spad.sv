@@ -32,7 +32,11 @@ module tb_spad;
   // --------------------------------------------------------------------------
   // Ports
   // --------------------------------------------------------------------------
+  // The checkers take rst_n as an asynchronous reset and the stream monitor
+  // samples it at the clock
+  /* verilator lint_off SYNCASYNCNET */
   logic                         rst_n;
+  /* verilator lint_on SYNCASYNCNET */
   logic                         tdc_shot_start;
   logic                         tdc_shot_end;
   logic [BEAMS-1:0]             tdc_event_valid;
@@ -83,8 +87,6 @@ module tb_spad;
     .tod_time       (tod_time),
     .m_hist_tvalid  (m_hist_tvalid),
     .m_hist_tready  (m_hist_tready),
-    .m_hist_tdata   (m_hist_tdata),
-    .m_hist_tlast   (m_hist_tlast),
     .s_axil_awaddr  (s_axil_awaddr),
     .s_axil_awvalid (s_axil_awvalid),
     .s_axil_awready (s_axil_awready),

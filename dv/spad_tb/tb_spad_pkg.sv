@@ -2,6 +2,9 @@
 // tb_spad_pkg.sv : SPAD testbench constants, register map and beat text
 // ============================================================================
 
+// Beat decoders and helpers read only the fields they print or compare.
+/* verilator lint_off UNUSEDSIGNAL */
+
 package tb_spad_pkg;
 
   import slr_spad_pkg::*;
@@ -23,11 +26,13 @@ package tb_spad_pkg;
   // Cycles of the bank clear after reset, and a margin for its flag
   localparam longint CLEAR_CYCLES     = longint'(BANK_WORDS);
   localparam longint CLEAR_MARGIN     = 16;
-  localparam int     BEATS_PER_BEAM_MAX = 2 + BINS_MAX / BEAT_BINS;
   // verilog_format: on
 
-  // Errors seen by the testbench and its checkers
+  // Errors seen by the testbench and its checkers. Set once here and counted
+  // up by every checker, so the initial value is intended.
+  /* verilator lint_off PROCASSINIT */
   int unsigned errors = 0;
+  /* verilator lint_on PROCASSINIT */
 
   // --------------------------------------------------------------------------
   // Register map
@@ -57,8 +62,6 @@ package tb_spad_pkg;
   localparam logic [ADDR_W-1:0] REG_CNT_FULL_BINS      = 12'h220;
   localparam logic [ADDR_W-1:0] REG_CNT_HISTOGRAMS     = 12'h224;
 
-  localparam int                COUNTER_COUNT          = 10;
-
   localparam logic [1:0]        RESP_OKAY              = 2'b00;
   localparam logic [1:0]        RESP_SLVERR            = 2'b10;
 
@@ -71,7 +74,6 @@ package tb_spad_pkg;
   localparam logic [DATA_W-1:0] STATUS_CLEARING        = 32'h04;
   localparam logic [DATA_W-1:0] STATUS_SHOT_OPEN       = 32'h08;
   localparam logic [DATA_W-1:0] STATUS_HIST_OPEN       = 32'h10;
-  localparam logic [DATA_W-1:0] STATUS_HIST_WAITING    = 32'h20;
   localparam logic [DATA_W-1:0] STATUS_READOUT_BUSY    = 32'h40;
   // verilog_format: on
 

@@ -4,6 +4,9 @@
 
 `include "tb_spad_macros.svh"
 
+// Parsed numbers and the beat helpers of the tests use only some of their bits.
+/* verilator lint_off UNUSEDSIGNAL */
+
 module tb_spad_stim
   import slr_spad_pkg::*;
   import tb_spad_pkg::*;
@@ -25,8 +28,6 @@ module tb_spad_stim
 
   input  logic                          m_hist_tvalid,
   output logic                          m_hist_tready,
-  input  logic [HIST_DATA_W-1:0]        m_hist_tdata,
-  input  logic                          m_hist_tlast,
 
   output logic [ADDR_W-1:0]             s_axil_awaddr,
   output logic                          s_axil_awvalid,
@@ -442,7 +443,6 @@ module tb_spad_stim
     logic [255:0]                 values[8];
     logic [255:0]                 value;
     logic [BEAMS-1:0][CODE_W-1:0] codes;
-    logic [DATA_W-1:0]            data;
     bit                           stop;
     bit                           ended;
     bit                           met;

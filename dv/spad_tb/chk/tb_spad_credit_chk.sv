@@ -4,6 +4,9 @@
 
 `include "tb_spad_macros.svh"
 
+// Checkers observe only the fields of the interface structs they need.
+/* verilator lint_off UNUSEDSIGNAL */
+
 module tb_spad_credit_chk
   import slr_spad_pkg::*;
 (

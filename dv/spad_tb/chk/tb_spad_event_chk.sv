@@ -4,6 +4,12 @@
 
 `include "tb_spad_macros.svh"
 
+// Checkers observe only the fields of the interface structs they need.
+/* verilator lint_off UNUSEDSIGNAL */
+// Bookkeeping is blocking so that it is complete within the edge; the
+// properties read flops only.
+/* verilator lint_off BLKSEQ */
+
 module tb_spad_event_chk
   import slr_spad_pkg::*;
 (

@@ -168,7 +168,6 @@
     register_t         settings[$];
     register_t         read_only[$];
     logic [ADDR_W-1:0] unmapped[$];
-    logic [DATA_W-1:0] data;
 
     reset_block(4, "reset");
     check_read(REG_STATUS, STATUS_CLEARING, "STATUS in the clear after reset");

@@ -98,6 +98,9 @@
     write_ok(REG_CTRL, CTRL_ENABLE, "ENABLE");
     tb_spad.u_beats.forget_beats();
     one_shot_histogram(tod_first);
+    bus_idle(16);
+    check_read(REG_STATUS, STATUS_READOUT_BUSY, "STATUS.READOUT_BUSY in the readout",
+               STATUS_READOUT_BUSY);
     start = cycle;
     extend_deadline(4000);
     while (beats_seen() < packet_beats / 3 && cycle < start + 4000) next_cycle();
