@@ -20,7 +20,7 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from spad_casefile import Case  # noqa: E402
-from spad_model import (BUILDS, REG_BEAM_MASK, REG_BIN_SHIFT, REG_BUILD, REG_COUNTERS,  # noqa: E402
+from spad_model import (REG_BEAM_MASK, REG_BIN_SHIFT, REG_BUILD, REG_COUNTERS,  # noqa: E402
                         REG_CTRL, REG_DEAD_BINS, REG_GATE_START, REG_ID, REG_MODE,
                         REG_NUM_BINS, REG_RELEASE, REG_SEQ_NEXT, REG_SHOTS, REG_STATUS,
                         RESP_OKAY, RESP_SLVERR, COUNTER_NAMES)

@@ -18,7 +18,7 @@ duration. The time of a write or a read is taken as ACCESS_CYCLES.
     model.beats, model.raw_words
 """
 
-from dataclasses import dataclass, field, replace
+from dataclasses import dataclass, field
 
 import numpy as np
 
