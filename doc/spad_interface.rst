@@ -298,7 +298,7 @@ Each closed histogram is sent as one packet per enabled beam, in ascending
 beam order. A packet is a header beat, *B*/8 bin beats and a trailer beat,
 with ``m_hist_tlast`` on the trailer. Histograms leave in the order in which
 they closed. The readout reads one word (four bins) per cycle, guard words
-included, while the output queue of ``OUT_QUEUE_DEPTH`` (32) beats has room
+included, while the output queue of ``OUT_QUEUE_DEPTH`` (16) beats has room
 for what it reads, so back-pressure loses nothing and a full histogram of 16
 beams x 1,024 bins is read in about 4,100 cycles with ``m_hist_tready`` high.
 The header of the first beam is on the port within 64 cycles of the cycle of

@@ -60,7 +60,7 @@ package slr_spad_pkg;
   // Cycles from a read command to the word on hist_read_data
   localparam int unsigned HIST_READ_LATENCY = 2;
   // Beats of the output queue, and the readout's credits
-  localparam int unsigned OUT_QUEUE_DEPTH   = 32;
+  localparam int unsigned OUT_QUEUE_DEPTH   = 16;
   // verilog_format: on
 
   // --------------------------------------------------------------------------
