@@ -257,7 +257,9 @@ Guard flag cleared                  spad_pregate        raw monitor guard check 
 An entry of "yes" fired at least once; its count was not kept. A first
 attempt to break ``a_rvalid_timing`` shortened RVALID to one cycle, which
 changes nothing while RREADY is high, so it was replaced by the late RVALID
-above. The broken inputs were not run in Verilator.
+above. The broken inputs were not run in Verilator. The watchdog was shown
+to fire in the same way: a throw-away copy of the case runner whose ``idle``
+command waited forever stopped spad_smoke with a watchdog error at cycle 69.
 
 4 Tests
 =======
@@ -266,8 +268,9 @@ above. The broken inputs were not run in Verilator.
 ------------------
 
 The directed tests are given in the following table. Each runs in both
-builds, and its expected values are those of the specification's tables and
-rules, never the design's.
+builds, listed as ``spad_<test>`` and ``spad_<test>_reduced``, and its
+expected values are those of the specification's tables and rules, never the
+design's.
 
 ================== ===================================================================
 Test               Content
@@ -315,7 +318,9 @@ axil_order         AW three and one cycles before W, W three and one cycles befo
 ---------------
 
 The model cases are listed in ``dv/tests/testlist.txt``. Each committed case
-runs on seeds 1 to 3 in its build, and so does each generated set. The
+runs on seeds 1 to 3 in its build, and so does each generated set, because
+the seed draws the start state and the back-pressure pattern. No test is
+marked ``nocoverage``, because the coverage that each adds was not measured. The
 coverage of the specification's features is given in the following table
 (tests without a build suffix run in the shipped build, those ending in
 ``_reduced`` in the reduced build).
@@ -403,19 +408,25 @@ Pile-up recovery                   Within 3% and 0.1 bin (SR-5)                 
 ======
 
 The runs behind this plan are given in the following table. Figures of the
-coverage and recovery targets were not measured for it.
+coverage and recovery targets were not measured for it. The generated sets
+were those that ``make spad-cases`` had written into ``build/cases`` at the
+time.
 
 =================================================================== =============================================
 Run                                                                 Outcome
 =================================================================== =============================================
-Test runner, simulator, every test whose name starts with spad\_,   101 runs passed, none failed
-every seed (generated sets written by ``make spad-cases``)
-Test runner, Verilator, spad_smoke, spad_regs_access and            3 runs passed
-spad_reset_ports, first seed
+Test runner, simulator, every test whose name starts with spad\_,   120 runs passed; spad_drops_reduced and
+every seed                                                          spad_reset_reduced failed on all three seeds
+                                                                    (section 6.1)
+Test runner, Verilator, every test whose name starts with spad\_,   40 tests passed
+first seed only
 Checkers against broken inputs (section 3.1)                        23 broken inputs caught, the run without one
                                                                     passed
 =================================================================== =============================================
 
-The 101 runs were taken before the pile-up unit test was added to the list.
-The full SPAD section was not run in Verilator, and ``make coverage`` was not
-run for this plan.
+The two reduced cases passed on every seed until the output queue was made
+16 beats deep. Their expected values were written by a model that still
+holds a queue of 32 beats, so more shots are dropped in the design than in
+the case while a histogram of 20 beats waits behind ``ready 0``. They are to
+be regenerated. The recovery cases run through the block were added to the
+list after the Verilator run. ``make coverage`` was not run for this plan.
