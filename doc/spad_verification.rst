@@ -312,6 +312,12 @@ axil_order         AW three and one cycles before W, W three and one cycles befo
                    write of one register together (the read returns the old value); a
                    split write beside a read of another register; back-to-back writes
                    beside a read whose R is held
+drops_saturate     Histogram A read out behind ``m_hist_tready`` low, B waiting, then
+                   65,540 dropped shots (five with an event); STATUS, CNT_SHOTS,
+                   CNT_DROPPED_SHOTS, CNT_EVENTS_DROPPED, CNT_EVENTS_IN and SEQ_NEXT;
+                   no beat while the ready is low; after the release, A and B with
+                   DROPPED 0 and C with DROPPED 65,535, the DROPS flag and the sequence
+                   number that follows the dropped ones
 ================== ===================================================================
 
 4.2 Model Cases
@@ -338,7 +344,7 @@ Count saturation (4.2)          spad_saturation, spad_saturation_reduced
 Close, short histograms (4.3)   spad_short, spad_short_reduced
 Handover, drain (4.4)           spad_back_to_back, spad_word0, spad_latency; the bank and
                                 event checkers in every run
-Drops (4.5)                     spad_drops, spad_drops_reduced, spad_reset
+Drops (4.5)                     spad_drops, spad_drops_reduced, spad_reset, drops_saturate
 Correction (5.1, 5.2)           spad_pregate, spad_bin_width, spad_armed_limits,
                                 spad_backpressure, spad_recovery_sets,
                                 spad_recovery_rtl_first, spad_recovery_rtl_dead, the

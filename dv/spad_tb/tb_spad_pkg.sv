@@ -74,6 +74,7 @@ package tb_spad_pkg;
   localparam logic [DATA_W-1:0] STATUS_CLEARING        = 32'h04;
   localparam logic [DATA_W-1:0] STATUS_SHOT_OPEN       = 32'h08;
   localparam logic [DATA_W-1:0] STATUS_HIST_OPEN       = 32'h10;
+  localparam logic [DATA_W-1:0] STATUS_HIST_WAITING    = 32'h20;
   localparam logic [DATA_W-1:0] STATUS_READOUT_BUSY    = 32'h40;
   // verilog_format: on
 

@@ -607,6 +607,7 @@ module tb_spad_stim
   // --------------------------------------------------------------------------
 `include "tests/test_spad_regs.svh"
 `include "tests/test_spad_reset.svh"
+`include "tests/test_spad_drops.svh"
 `include "tests/test_spad_axil.svh"
 
   // --------------------------------------------------------------------------

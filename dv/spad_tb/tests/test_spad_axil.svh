@@ -75,6 +75,7 @@
       "regs_commit": test_regs_commit();
       "reset_ports": test_reset_ports();
       "axil_order":  test_axil_order();
+      "drops_saturate": test_drops_saturate();
       default:       `TB_SPAD_ERROR(("unknown test '%s'", name))
     endcase
   endtask
