@@ -312,6 +312,11 @@ axil_order         AW three and one cycles before W, W three and one cycles befo
                    write of one register together (the read returns the old value); a
                    split write beside a read of another register; back-to-back writes
                    beside a read whose R is held
+requests_meet      Rows of section 7.4: a COMMIT taken in the cycle of the shot start
+                   that opens a histogram (the histogram takes the staged copy from
+                   before, the new one stays pending and goes to the next histogram);
+                   ENABLE written to 0 with a shot start in its response cycle (ignored)
+                   and in the cycle before (taken), checked by SEQ_NEXT and the headers
 drops_saturate     Histogram A read out behind ``m_hist_tready`` low, B waiting, then
                    65,540 dropped shots (five with an event); STATUS, CNT_SHOTS,
                    CNT_DROPPED_SHOTS, CNT_EVENTS_DROPPED, CNT_EVENTS_IN and SEQ_NEXT;
@@ -356,8 +361,8 @@ Beat layouts (6.2, 6.3)         every case; regs_commit and reset_ports from the
 Register port (7.1)             axil_order, regs_access, reset_ports; the AXI4-Lite checker
 Map and defaults (7.2)          regs_access, spad_registers, spad_registers_reduced
 Commit (7.3)                    regs_commit, spad_settings_midway, spad_registers
-Requests that meet (7.4)        axil_order (read and write together), regs_commit (write
-                                while pending), spad_back_to_back (end and start in one
+Requests that meet (7.4)        requests_meet, axil_order (read and write together),
+                                regs_commit (write while pending), spad_back_to_back (end and start in one
                                 cycle), spad_same_bin, spad_word0
 Histogram memory unit           spad_hist
 =============================== ==========================================================

@@ -76,6 +76,7 @@
       "reset_ports": test_reset_ports();
       "axil_order":  test_axil_order();
       "drops_saturate": test_drops_saturate();
+      "requests_meet":  test_requests_meet();
       default:       `TB_SPAD_ERROR(("unknown test '%s'", name))
     endcase
   endtask

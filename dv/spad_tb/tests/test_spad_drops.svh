@@ -94,3 +94,97 @@
     check_counter(REG_CNT_SHOTS, 3, "CNT_SHOTS after C");
     check_counter(REG_CNT_HISTOGRAMS, longint'(3 * BEAMS), "CNT_HISTOGRAMS after C");
   endtask
+
+  // --------------------------------------------------------------------------
+  // requests_meet
+  // --------------------------------------------------------------------------
+  // A register write is in use from its response cycle on (section 7.1), so
+  // a shot start in the cycle of the write's handshake still sees the old
+  // values, and one in the response cycle sees the new ENABLE (section 7.4).
+  task automatic write_beside_shot(input logic [DATA_W-1:0] ctrl, input bit in_response_cycle,
+                                   input string what);
+    fork
+      axil_write(REG_CTRL, ctrl, '1, RESP_OKAY, what);
+      begin
+        if (in_response_cycle) bus_idle(1);
+        bus_cycle(1'b1, 1'b0, beam_bit(0), codes_at(0, 16'd2));
+        if (s_axil_bvalid !== in_response_cycle) begin
+          `TB_SPAD_ERROR(("cycle %0d: %s: shot start not placed as intended (bvalid %0b)", cycle,
+                          what, s_axil_bvalid))
+        end
+        bus_cycle(1'b0, 1'b1, '0, '0);
+      end
+    join
+    bus_idle(4);
+  endtask
+
+  function automatic logic [10:0] header_bins(int first);
+    spad_header_beat_t header;
+    header = spad_header_beat_t'(tb_spad.u_beats.beats[first].data);
+    return header.num_bins;
+  endfunction
+
+  function automatic logic [SEQ_W-1:0] header_seq(int first);
+    spad_header_beat_t header;
+    header = spad_header_beat_t'(tb_spad.u_beats.beats[first].data);
+    return header.seq_first;
+  endfunction
+
+  task automatic test_requests_meet();
+    int first_bins;
+    int second_bins;
+    int first_beats;
+    int second_beats;
+
+    first_bins   = BINS_MIN;
+    second_bins  = BINS_MIN + 8;
+    first_beats  = beats_per_beam(first_bins);
+    second_beats = beats_per_beam(second_bins);
+    reset_block(4, "reset");
+    wait_clear_end("bank clear");
+    tb_spad.u_beats.forget_beats();
+
+    // Staged copy X: beam 0, smallest NUM_BINS; software copy Y: 8 bins more
+    write_ok(REG_BEAM_MASK, 32'h1, "BEAM_MASK beam 0");
+    write_ok(REG_NUM_BINS, DATA_W'(first_bins), "NUM_BINS of X");
+    write_ok(REG_CTRL, CTRL_ENABLE | CTRL_COMMIT, "COMMIT of X");
+    write_ok(REG_NUM_BINS, DATA_W'(second_bins), "NUM_BINS of Y");
+
+    // COMMIT of Y taken in the cycle of the shot start that opens a histogram
+    write_beside_shot(CTRL_ENABLE | CTRL_COMMIT, 1'b0, "COMMIT beside the opening shot start");
+    check_read(REG_STATUS, STATUS_COMMIT_PENDING, "Y still pending after the shot",
+               STATUS_COMMIT_PENDING);
+    wait_packet_beats(first_beats, 2000, "histogram of X");
+
+    // The next histogram takes Y
+    bus_cycle(1'b1, 1'b0, '0, '0);
+    bus_cycle(1'b0, 1'b1, '0, '0);
+    wait_packet_beats(first_beats + second_beats, 2000, "histogram of Y");
+    check_read(REG_STATUS, '0, "nothing pending after the histogram of Y", STATUS_COMMIT_PENDING);
+
+    // ENABLE written to 0: a shot start in its response cycle is ignored,
+    // one in the cycle before is taken
+    write_beside_shot('0, 1'b1, "ENABLE 0 beside a shot start");
+    check_read(REG_SEQ_NEXT, 32'd2, "SEQ_NEXT after a shot start beside ENABLE 0");
+    write_ok(REG_CTRL, CTRL_ENABLE, "ENABLE again");
+    write_beside_shot('0, 1'b0, "ENABLE 0 a cycle after a shot start");
+    check_read(REG_SEQ_NEXT, 32'd3, "SEQ_NEXT after a shot start before ENABLE 0");
+    wait_packet_beats(first_beats + 2 * second_beats, 2000, "histogram of the last shot");
+
+    if (beats_seen() == first_beats + 2 * second_beats) begin
+      if (header_bins(0) != 11'(first_bins) || header_seq(0) != 0) begin
+        `TB_SPAD_ERROR(("first histogram: %s, expected NUM_BINS %0d SEQ 0",
+                        header_text(tb_spad.u_beats.beats[0].data), first_bins))
+      end
+      if (header_bins(first_beats) != 11'(second_bins) || header_seq(first_beats) != 1) begin
+        `TB_SPAD_ERROR(("second histogram: %s, expected NUM_BINS %0d SEQ 1",
+                        header_text(tb_spad.u_beats.beats[first_beats].data), second_bins))
+      end
+      if (header_bins(first_beats + second_beats) != 11'(second_bins) ||
+          header_seq(first_beats + second_beats) != 2) begin
+        `TB_SPAD_ERROR(("third histogram: %s, expected NUM_BINS %0d SEQ 2",
+                        header_text(tb_spad.u_beats.beats[first_beats + second_beats].data),
+                        second_bins))
+      end
+    end
+  endtask
