@@ -316,7 +316,9 @@ requests_meet      Rows of section 7.4: a COMMIT taken in the cycle of the shot 
                    that opens a histogram (the histogram takes the staged copy from
                    before, the new one stays pending and goes to the next histogram);
                    ENABLE written to 0 with a shot start in its response cycle (ignored)
-                   and in the cycle before (taken), checked by SEQ_NEXT and the headers
+                   and in the cycle before (taken), checked by SEQ_NEXT and the headers;
+                   ENABLE 0 in use at the *N*-th shot end (full histogram) and at an
+                   earlier one (SHORT, true shot count)
 drops_saturate     Histogram A read out behind ``m_hist_tready`` low, B waiting, then
                    65,540 dropped shots (five with an event); STATUS, CNT_SHOTS,
                    CNT_DROPPED_SHOTS, CNT_EVENTS_DROPPED, CNT_EVENTS_IN and SEQ_NEXT;

@@ -118,6 +118,31 @@
     bus_idle(4);
   endtask
 
+  // ENABLE written to 0 so that it is in use in the cycle of a shot end
+  task automatic disable_at_shot_end(input string what);
+    fork
+      axil_write(REG_CTRL, '0, '1, RESP_OKAY, what);
+      begin
+        bus_idle(1);
+        bus_cycle(1'b0, 1'b1, '0, '0);
+        if (s_axil_bvalid !== 1'b1) begin
+          `TB_SPAD_ERROR(("cycle %0d: %s: shot end not in the response cycle", cycle, what))
+        end
+      end
+    join
+    bus_idle(4);
+  endtask
+
+  function automatic bit packet_is(int first, int shots, bit short_hist, logic [SEQ_W-1:0] seq);
+    spad_header_beat_t  header;
+    spad_trailer_beat_t trailer;
+    header  = spad_header_beat_t'(tb_spad.u_beats.beats[first].data);
+    trailer = spad_trailer_beat_t'(tb_spad.u_beats.beats[first + int'(header.num_bins) /
+                                                              BEAT_BINS + 1].data);
+    return header.shots == 11'(shots) && header.seq_first == seq &&
+           trailer.kind == KIND_TRAILER && trailer.flags[FLAG_SHORT] == short_hist;
+  endfunction
+
   function automatic logic [10:0] header_bins(int first);
     spad_header_beat_t header;
     header = spad_header_beat_t'(tb_spad.u_beats.beats[first].data);
@@ -171,7 +196,30 @@
     check_read(REG_SEQ_NEXT, 32'd3, "SEQ_NEXT after a shot start before ENABLE 0");
     wait_packet_beats(first_beats + 2 * second_beats, 2000, "histogram of the last shot");
 
-    if (beats_seen() == first_beats + 2 * second_beats) begin
+    // N = 2: ENABLE 0 at the N-th shot end gives a full histogram, at the
+    // first shot end a short one (section 4.3)
+    write_ok(REG_SHOTS, 32'd2, "SHOTS 2");
+    write_ok(REG_CTRL, CTRL_ENABLE | CTRL_COMMIT, "COMMIT of N = 2");
+    bus_cycle(1'b1, 1'b0, beam_bit(0), codes_at(0, 16'd5));
+    bus_cycle(1'b0, 1'b1, '0, '0);
+    bus_cycle(1'b1, 1'b0, '0, '0);
+    disable_at_shot_end("ENABLE 0 at the second shot end");
+    write_ok(REG_CTRL, CTRL_ENABLE, "ENABLE for the short histogram");
+    bus_cycle(1'b1, 1'b0, '0, '0);
+    disable_at_shot_end("ENABLE 0 at the first shot end");
+    wait_packet_beats(first_beats + 4 * second_beats, 2000, "full and short histograms");
+    if (beats_seen() == first_beats + 4 * second_beats) begin
+      if (!packet_is(first_beats + 2 * second_beats, 2, 1'b0, 3)) begin
+        `TB_SPAD_ERROR(("histogram closed at its second shot end with ENABLE 0: %s, expected SHOTS 2 SEQ 3 and SHORT clear",
+                        header_text(tb_spad.u_beats.beats[first_beats + 2 * second_beats].data)))
+      end
+      if (!packet_is(first_beats + 3 * second_beats, 1, 1'b1, 5)) begin
+        `TB_SPAD_ERROR(("histogram closed at its first shot end with ENABLE 0: %s, expected SHOTS 1 SEQ 5 and SHORT set",
+                        header_text(tb_spad.u_beats.beats[first_beats + 3 * second_beats].data)))
+      end
+    end
+
+    if (beats_seen() >= first_beats + 2 * second_beats) begin
       if (header_bins(0) != 11'(first_bins) || header_seq(0) != 0) begin
         `TB_SPAD_ERROR(("first histogram: %s, expected NUM_BINS %0d SEQ 0",
                         header_text(tb_spad.u_beats.beats[0].data), first_bins))
