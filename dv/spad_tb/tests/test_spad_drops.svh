@@ -136,9 +136,10 @@
   function automatic bit packet_is(int first, int shots, bit short_hist, logic [SEQ_W-1:0] seq);
     spad_header_beat_t  header;
     spad_trailer_beat_t trailer;
+    int                 last;
     header  = spad_header_beat_t'(tb_spad.u_beats.beats[first].data);
-    trailer = spad_trailer_beat_t'(tb_spad.u_beats.beats[first + int'(header.num_bins) /
-                                                              BEAT_BINS + 1].data);
+    last    = first + int'(header.num_bins) / BEAT_BINS + 1;
+    trailer = spad_trailer_beat_t'(tb_spad.u_beats.beats[last].data);
     return header.shots == 11'(shots) && header.seq_first == seq &&
            trailer.kind == KIND_TRAILER && trailer.flags[FLAG_SHORT] == short_hist;
   endfunction
