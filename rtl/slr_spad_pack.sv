@@ -34,12 +34,12 @@ module slr_spad_pack
   // Word pairs
   // --------------------------------------------------------------------------
 
-  logic                                item_header;
-  logic                                item_word;
-  logic                                item_trailer;
-  logic                                pair_open_q;
-  logic [   PAIR_W-1:0]                pair_first_q;
-  logic [BEAT_BINS-1:0][   CORR_W-1:0] bin_beat;
+  logic                             item_header;
+  logic                             item_word;
+  logic                             item_trailer;
+  logic                             pair_open_q;
+  logic [   PAIR_W-1:0]             pair_first_q;
+  logic [BEAT_BINS-1:0][CORR_W-1:0] bin_beat;
 
   assign item_header  = pileup_pack_item.valid && (pileup_pack_item.kind == ITEM_HEADER);
   assign item_word    = pileup_pack_item.valid && (pileup_pack_item.kind == ITEM_WORD);
@@ -70,10 +70,10 @@ module slr_spad_pack
   // Header and trailer
   // --------------------------------------------------------------------------
 
-  spad_header_beat_t                    header_beat;
-  spad_trailer_beat_t                   trailer_beat;
-  spad_bin_classes_t                    classes;
-  logic               [PREGATE_W-1:0]   pregate;
+  spad_header_beat_t                  header_beat;
+  spad_trailer_beat_t                 trailer_beat;
+  spad_bin_classes_t                  classes;
+  logic               [PREGATE_W-1:0] pregate;
 
   assign classes = pileup_pack_item.classes;
   assign pregate = read_desc.pregate[pileup_pack_item.beam];

@@ -16,11 +16,11 @@ module slr_spad_read
     output logic            read_regs_clearing,
 
     // Histogram units
-    output spad_word_cmd_t                         read_hist_rd_cmd,
-    output spad_word_cmd_t                         read_hist_clr_cmd,
-    output logic                                   read_hist_init_clear,
-    output logic           [   WORD_ADDR_W-1:0]    read_hist_init_word,
-    input  logic           [BEAMS-1:0][WORD_W-1:0] hist_read_data,
+    output spad_word_cmd_t                               read_hist_rd_cmd,
+    output spad_word_cmd_t                               read_hist_clr_cmd,
+    output logic                                         read_hist_init_clear,
+    output logic           [WORD_ADDR_W-1:0]             read_hist_init_word,
+    input  logic           [      BEAMS-1:0][WORD_W-1:0] hist_read_data,
 
     // Correction and packer
     output spad_hist_desc_t read_desc,
@@ -88,24 +88,24 @@ module slr_spad_read
   // Handover
   // --------------------------------------------------------------------------
 
-  read_state_e                   state_q;
-  logic                          busy;
-  logic                          take_desc;
-  spad_hist_desc_t               desc_q;
+  read_state_e                         state_q;
+  logic                                busy;
+  logic                                take_desc;
+  spad_hist_desc_t                     desc_q;
 
-  logic           [  SPAN_W-1:0] handover_guard;
+  logic            [       SPAN_W-1:0] handover_guard;
   // Both terms are whole words, so the two low bits of the sum are zero
   /* verilator lint_off UNUSEDSIGNAL */
-  logic           [  SPAN_W-1:0] handover_span;
+  logic            [       SPAN_W-1:0] handover_span;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic           [  SPAN_W-3:0] handover_words;
+  logic            [SPAN_W-LANE_W-1:0] handover_words;
 
-  assign busy      = (state_q != READ_IDLE);
-  assign take_desc = frame_read_desc_valid && !busy;
+  assign busy           = (state_q != READ_IDLE);
+  assign take_desc      = frame_read_desc_valid && !busy;
 
-  // Words of each beam: (NUM_BINS + G) / 4, the first G / 4 of them guard
+  // Words of a beam, guard words first
   assign handover_guard = SPAN_W'(guard_bins(frame_read_desc.cfg));
-  assign handover_span = SPAN_W'(frame_read_desc.cfg.num_bins) + handover_guard;
+  assign handover_span  = SPAN_W'(frame_read_desc.cfg.num_bins) + handover_guard;
   assign handover_words = handover_span[SPAN_W-1:LANE_W];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -140,30 +140,30 @@ module slr_spad_read
   // Walk of beams and words
   // --------------------------------------------------------------------------
 
-  logic       [     BEAM_W-1:0] beam_q;
-  logic       [      BEAMS-1:0] beams_left_q;
-  logic       [WORD_ADDR_W-1:0] word_q;
-  logic       [WORD_ADDR_W-1:0] last_word_q;
-  logic       [WORD_ADDR_W-1:0] guard_words_q;
-  logic                         pair_second_q;
-  logic                         pack_done_q;
+  logic           [     BEAM_W-1:0] beam_q;
+  logic           [      BEAMS-1:0] beams_left_q;
+  logic           [WORD_ADDR_W-1:0] word_q;
+  logic           [WORD_ADDR_W-1:0] last_word_q;
+  logic           [WORD_ADDR_W-1:0] guard_words_q;
+  logic                             pair_second_q;
+  logic                             pack_done_q;
 
-  logic                         word_guard;
-  logic                         word_credit;
-  logic                         word_final;
-  logic                         issue_header;
-  logic                         issue_word;
-  logic                         issue_trailer;
-  logic                         issue;
-  logic                         hist_final;
-  logic                         drained;
+  logic                             word_guard;
+  logic                             word_credit;
+  logic                             word_final;
+  logic                             issue_header;
+  logic                             issue_word;
+  logic                             issue_trailer;
+  logic                             issue;
+  logic                             hist_final;
+  logic                             drained;
 
-  read_meta_t                   meta_s1;
-  read_meta_t                   meta_s2;
-  read_meta_t                   meta_s3;
-  spad_word_cmd_t               rd_cmd_s1;
-  spad_word_cmd_t               clr_cmd_s2;
-  read_state_e                  state_next;
+  read_meta_t                       meta_s1;
+  read_meta_t                       meta_s2;
+  read_meta_t                       meta_s3;
+  spad_word_cmd_t                   rd_cmd_s1;
+  spad_word_cmd_t                   clr_cmd_s2;
+  read_state_e                      state_next;
 
   // Guard words and the second word of an output pair take no credit
   assign word_guard    = (word_q < guard_words_q);

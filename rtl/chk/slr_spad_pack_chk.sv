@@ -13,47 +13,47 @@ module slr_spad_pack_chk
 #(
     localparam int unsigned QUEUE_COUNT_W = $clog2(OUT_QUEUE_DEPTH + 1)
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
-    input spad_hist_desc_t                read_desc,
-    input spad_corr_item_t                pileup_pack_item,
-    input logic                           pack_read_credit,
-    input logic                           pack_read_done,
-    input logic                           pack_regs_hist_sent,
-    input logic                           m_hist_tvalid,
-    input logic                           m_hist_tready,
-    input logic         [HIST_DATA_W-1:0] m_hist_tdata,
-    input logic                           m_hist_tlast,
-    input logic                           pair_open_q,
-    input logic                           queue_push,
-    input logic                           queue_full,
-    input logic         [QUEUE_COUNT_W-1:0] queue_count,
-    input logic                           beat_last_q,
-    input logic                           beat_final_q
+    input logic                                clk,
+    input logic                                rst_n,
+    input spad_hist_desc_t                     read_desc,
+    input spad_corr_item_t                     pileup_pack_item,
+    input logic                                pack_read_credit,
+    input logic                                pack_read_done,
+    input logic                                pack_regs_hist_sent,
+    input logic                                m_hist_tvalid,
+    input logic                                m_hist_tready,
+    input logic            [  HIST_DATA_W-1:0] m_hist_tdata,
+    input logic                                m_hist_tlast,
+    input logic                                pair_open_q,
+    input logic                                queue_push,
+    input logic                                queue_full,
+    input logic            [QUEUE_COUNT_W-1:0] queue_count,
+    input logic                                beat_last_q,
+    input logic                                beat_final_q
 );
 
   // --------------------------------------------------------------------------
   // Checker state
   // --------------------------------------------------------------------------
 
-  logic                        item_valid;
-  logic                        port_take;
-  logic                        in_packet_q;
-  logic        [   BEAM_W-1:0] item_beam_q;
-  int unsigned                 words_q;
-  logic                        port_in_packet_q;
-  logic        [          3:0] port_beam_q;
+  logic                     item_valid;
+  logic                     port_take;
+  logic                     in_packet_q;
+  logic        [BEAM_W-1:0] item_beam_q;
+  int unsigned              words_q;
+  logic                     port_in_packet_q;
+  logic        [       3:0] port_beam_q;
 
-  // Clock edges since the start, outside the reset
-  int unsigned                 edges_q = 0;
+  // Reset check armed after the first clock edge
+  logic                     armed;
 
   assign item_valid = pileup_pack_item.valid;
   assign port_take  = m_hist_tvalid && m_hist_tready;
 
-  always @(posedge clk) begin
-    if (edges_q < 2) begin
-      edges_q <= edges_q + 1;
-    end
+  initial begin
+    armed = 1'b0;
+    @(posedge clk);
+    armed = 1'b1;
   end
 
   // Packet of corrected items
@@ -114,8 +114,8 @@ module slr_spad_pack_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       item_valid && pileup_pack_item.kind == ITEM_TRAILER |->
       words_q * WORD_BINS == int'(read_desc.cfg.num_bins) && !pair_open_q)
-  else $error("slr_spad_pack: trailer after %0d words for %0d bins", words_q,
-              read_desc.cfg.num_bins);
+  else
+    $error("slr_spad_pack: trailer after %0d words for %0d bins", words_q, read_desc.cfg.num_bins);
 
   a_item_last :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -140,13 +140,19 @@ module slr_spad_pack_chk
   else $error("slr_spad_pack: last histogram beat that is not a trailer");
 
   a_credit_per_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) |-> pack_read_credit == $past(port_take))
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> pack_read_credit == $past(
+      port_take
+  ))
   else $error("slr_spad_pack: credit pulse not one cycle after a taken beat");
 
   a_hist_sent :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) |-> pack_regs_hist_sent == $past(port_take && m_hist_tlast))
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> pack_regs_hist_sent == $past(
+      port_take && m_hist_tlast
+  ))
   else $error("slr_spad_pack: packet count pulse not one cycle after a taken trailer");
 
   // --------------------------------------------------------------------------
@@ -156,18 +162,23 @@ module slr_spad_pack_chk
   // The queue may hold a random state until the first clock edge, because a
   // start in reset gives the reset no falling edge
   a_tvalid_reset :
-  assert property (@(posedge clk) edges_q != 0 && !rst_n |-> !m_hist_tvalid)
+  assert property (@(posedge clk) armed && !rst_n |-> !m_hist_tvalid)
   else $error("slr_spad_pack: tvalid high in reset");
 
   a_stream_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_hist_tvalid && !m_hist_tready |=>
-      m_hist_tvalid && $stable(m_hist_tdata) && $stable(m_hist_tlast))
+      m_hist_tvalid && $stable(
+      m_hist_tdata
+  ) && $stable(
+      m_hist_tlast
+  ))
   else $error("slr_spad_pack: beat withdrawn or changed before it was taken");
 
   a_stream_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_hist_tvalid |-> !$isunknown({m_hist_tdata, m_hist_tlast}))
+  assert property (@(posedge clk) disable iff (!rst_n) m_hist_tvalid |-> !$isunknown(
+      {m_hist_tdata, m_hist_tlast}
+  ))
   else $error("slr_spad_pack: unknown bits in a valid beat");
 
   a_port_header :

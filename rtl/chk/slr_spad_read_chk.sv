@@ -13,38 +13,38 @@ module slr_spad_read_chk
 #(
     localparam int unsigned CREDIT_W = $clog2(OUT_QUEUE_DEPTH + 1)
 ) (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input spad_hist_desc_t                        frame_read_desc,
-    input logic                                   frame_read_desc_valid,
-    input logic                                   read_frame_done,
-    input logic                                   read_frame_init_done,
-    input logic                                   read_regs_clearing,
-    input spad_word_cmd_t                         read_hist_rd_cmd,
-    input spad_word_cmd_t                         read_hist_clr_cmd,
-    input logic                                   read_hist_init_clear,
-    input logic           [   WORD_ADDR_W-1:0]    read_hist_init_word,
-    input spad_hist_desc_t                        read_desc,
-    input spad_raw_item_t                         read_pileup_item,
-    input logic                                   pack_read_credit,
-    input logic                                   pack_read_done,
-    input logic                                   busy,
-    input logic           [      CREDIT_W-1:0]    credit_q,
-    input logic                                   credit_take,
-    input logic           [   WORD_ADDR_W-1:0]    last_word_q
+    input logic                              clk,
+    input logic                              rst_n,
+    input spad_hist_desc_t                   frame_read_desc,
+    input logic                              frame_read_desc_valid,
+    input logic                              read_frame_done,
+    input logic                              read_frame_init_done,
+    input logic                              read_regs_clearing,
+    input spad_word_cmd_t                    read_hist_rd_cmd,
+    input spad_word_cmd_t                    read_hist_clr_cmd,
+    input logic                              read_hist_init_clear,
+    input logic            [WORD_ADDR_W-1:0] read_hist_init_word,
+    input spad_hist_desc_t                   read_desc,
+    input spad_raw_item_t                    read_pileup_item,
+    input logic                              pack_read_credit,
+    input logic                              pack_read_done,
+    input logic                              busy,
+    input logic            [   CREDIT_W-1:0] credit_q,
+    input logic                              credit_take,
+    input logic            [WORD_ADDR_W-1:0] last_word_q
 );
 
   // --------------------------------------------------------------------------
   // Checker state
   // --------------------------------------------------------------------------
 
-  int unsigned       since_reset_q;
-  logic              pack_done_seen_q;
-  logic              in_packet_q;
-  logic              beam_seen_q;
-  logic [BEAM_W-1:0] beam_prev_q;
-  logic              final_sent_q;
-  spad_word_cmd_t    last_read_q;
+  int unsigned                 since_reset_q;
+  logic                        pack_done_seen_q;
+  logic                        in_packet_q;
+  logic                        beam_seen_q;
+  logic           [BEAM_W-1:0] beam_prev_q;
+  logic                        final_sent_q;
+  spad_word_cmd_t              last_read_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -110,8 +110,10 @@ module slr_spad_read_chk
   a_init_clear_word :
   assert property (@(posedge clk) disable iff (!rst_n)
       read_hist_init_clear |-> int'(read_hist_init_word) == since_reset_q)
-  else $error("slr_spad_read: bank clear at word %0d in cycle %0d", read_hist_init_word,
-              since_reset_q);
+  else
+    $error(
+        "slr_spad_read: bank clear at word %0d in cycle %0d", read_hist_init_word, since_reset_q
+    );
 
   a_init_status :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -139,12 +141,15 @@ module slr_spad_read_chk
 
   a_desc_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      frame_read_desc_valid |=> busy && read_desc == $past(frame_read_desc))
+      frame_read_desc_valid |=> busy && read_desc == $past(
+      frame_read_desc
+  ))
   else $error("slr_spad_read: handed descriptor not taken");
 
   a_desc_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !frame_read_desc_valid |=> $stable(read_desc))
+  assert property (@(posedge clk) disable iff (!rst_n) !frame_read_desc_valid |=> $stable(
+      read_desc
+  ))
   else $error("slr_spad_read: descriptor changed outside a handover");
 
   // --------------------------------------------------------------------------
@@ -184,19 +189,30 @@ module slr_spad_read_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       read_hist_rd_cmd.valid |-> busy && read_hist_rd_cmd.bank == read_desc.bank &&
       read_desc.cfg.beam_mask[read_hist_rd_cmd.beam] && read_hist_rd_cmd.word <= last_word_q)
-  else $error("slr_spad_read: read of beam %0d bank %0d word %0d outside the readout",
-              read_hist_rd_cmd.beam, read_hist_rd_cmd.bank, read_hist_rd_cmd.word);
+  else
+    $error(
+        "slr_spad_read: read of beam %0d bank %0d word %0d outside the readout",
+        read_hist_rd_cmd.beam,
+        read_hist_rd_cmd.bank,
+        read_hist_rd_cmd.word
+    );
 
   a_clear_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
       read_hist_clr_cmd.valid |-> busy && read_hist_clr_cmd.bank == read_desc.bank &&
       read_desc.cfg.beam_mask[read_hist_clr_cmd.beam] && read_hist_clr_cmd.word <= last_word_q)
-  else $error("slr_spad_read: clear of beam %0d bank %0d word %0d outside the readout",
-              read_hist_clr_cmd.beam, read_hist_clr_cmd.bank, read_hist_clr_cmd.word);
+  else
+    $error(
+        "slr_spad_read: clear of beam %0d bank %0d word %0d outside the readout",
+        read_hist_clr_cmd.beam,
+        read_hist_clr_cmd.bank,
+        read_hist_clr_cmd.word
+    );
 
   a_clear_after_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      read_hist_clr_cmd.valid |-> $past(read_hist_rd_cmd) == read_hist_clr_cmd)
+  assert property (@(posedge clk) disable iff (!rst_n) read_hist_clr_cmd.valid |-> $past(
+      read_hist_rd_cmd
+  ) == read_hist_clr_cmd)
   else $error("slr_spad_read: clear of a word not read in the cycle before");
 
   a_read_clear_apart :
@@ -211,16 +227,23 @@ module slr_spad_read_chk
       read_hist_rd_cmd.valid && read_hist_rd_cmd.word != '0 |->
       last_read_q.valid && last_read_q.beam == read_hist_rd_cmd.beam &&
       last_read_q.word + 1'b1 == read_hist_rd_cmd.word)
-  else $error("slr_spad_read: read of beam %0d word %0d out of order", read_hist_rd_cmd.beam,
-              read_hist_rd_cmd.word);
+  else
+    $error(
+        "slr_spad_read: read of beam %0d word %0d out of order",
+        read_hist_rd_cmd.beam,
+        read_hist_rd_cmd.word
+    );
 
   a_read_beam_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       read_hist_rd_cmd.valid && read_hist_rd_cmd.word == '0 |->
       !last_read_q.valid || (last_read_q.beam < read_hist_rd_cmd.beam &&
       last_read_q.word == last_word_q))
-  else $error("slr_spad_read: beam %0d started before the previous beam was read whole",
-              read_hist_rd_cmd.beam);
+  else
+    $error(
+        "slr_spad_read: beam %0d started before the previous beam was read whole",
+        read_hist_rd_cmd.beam
+    );
 
   // --------------------------------------------------------------------------
   // Items
@@ -245,7 +268,8 @@ module slr_spad_read_chk
 
   a_item_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_pileup_item.valid |-> read_pileup_item.kind inside {ITEM_HEADER, ITEM_WORD, ITEM_TRAILER})
+      read_pileup_item.valid |->
+      read_pileup_item.kind inside {ITEM_HEADER, ITEM_WORD, ITEM_TRAILER})
   else $error("slr_spad_read: item of unknown kind");
 
   a_item_last :
