@@ -306,7 +306,10 @@ reset_ports        Outputs low through a 16-cycle reset and the two synchronizer
                    outputs low 1 ns later; every setting and counter at its default
                    after each reset; no beat of the cut histogram after the reset; a
                    full histogram of one shot after the clear, numbered from 0 again,
-                   checked beat by beat on every beam, so no count survives the resets
+                   checked beat by beat on every beam, so no count survives the resets;
+                   its last trailer at most one cycle per word of every beam plus 128
+                   cycles after the shot end (4,158 cycles for 16 beams of 1,024 bins
+                   in the shipped build, seed 1, ``make test``)
 axil_order         AW three and one cycles before W, W three and one cycles before AW,
                    both together; B and R taken late (OKAY and SLVERR); a read and a
                    write of one register together (the read returns the old value); a

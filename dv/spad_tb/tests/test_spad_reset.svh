@@ -129,8 +129,22 @@
     // A clean histogram after the clear, numbered from 0 again
     write_ok(REG_CTRL, CTRL_ENABLE, "ENABLE after the reset in the readout");
     one_shot_histogram(tod_first);
+    start = cycle;
     wait_packet_beats(packet_beats, 6000, "histogram after the reset in the readout");
     check_one_shot_histogram(tod_first, 0, "histogram after the reset in the readout");
+
+    // One word per cycle with the ready high: the last trailer within the
+    // words of every beam plus the 64 cycles of the first header and 64 more
+    if (beats_seen() == packet_beats &&
+        tb_spad.u_beats.beats[packet_beats-1].cycle - start >
+            longint'(BEAMS * BANK_WORDS) + 128) begin
+      `TB_SPAD_ERROR(("readout of %0d beams x %0d bins took %0d cycles from the shot end, at most %0d",
+                      BEAMS, BINS_MAX, tb_spad.u_beats.beats[packet_beats-1].cycle - start,
+                      longint'(BEAMS * BANK_WORDS) + 128))
+    end else begin
+      $display("readout of %0d beams x %0d bins: last trailer %0d cycles after the shot end",
+               BEAMS, BINS_MAX, tb_spad.u_beats.beats[packet_beats-1].cycle - start);
+    end
     check_counter(REG_CNT_HISTOGRAMS, longint'(BEAMS), "CNT_HISTOGRAMS after one histogram");
     check_counter(REG_CNT_SHOTS, 1, "CNT_SHOTS after one histogram");
     check_counter(REG_CNT_EVENTS_IN, longint'(BEAMS), "CNT_EVENTS_IN after one histogram");
