@@ -176,4 +176,19 @@ module tb_spad_axil_chk
     working && s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(s_axil_araddr))
   else `TB_SPAD_ERROR(("testbench dropped s_axil_arvalid before it was taken"))
 
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  c_aw_before_w: cover property (@(posedge clk) disable iff (!rst_n)
+    working && aw_handshake && !w_handshake && !w_open);
+
+  c_w_before_aw: cover property (@(posedge clk) disable iff (!rst_n)
+    working && w_handshake && !aw_handshake && !aw_open);
+
+  c_read_beside_write: cover property (@(posedge clk) disable iff (!rst_n)
+    working && ar_handshake && aw_handshake && w_handshake);
+
+  c_slverr: cover property (@(posedge clk) disable iff (!rst_n)
+    working && s_axil_bvalid && s_axil_bresp == RESP_SLVERR);
+
 endmodule

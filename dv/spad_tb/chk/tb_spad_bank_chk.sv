@@ -102,4 +102,15 @@ module tb_spad_bank_chk
     read_frame_init_done |=> read_frame_init_done && !read_hist_init_clear)
   else `TB_SPAD_ERROR(("read_frame_init_done fell, or a bank clear after it"))
 
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  // Events stored in one bank while the other is read out
+  c_event_beside_readout: cover property (@(posedge clk) disable iff (!rst_sync_n)
+    any_event && under_readout);
+
+  // A handover in the cycle after the previous readout freed its bank
+  c_handover_after_done: cover property (@(posedge clk) disable iff (!rst_sync_n)
+    read_frame_done ##1 frame_read_desc_valid);
+
 endmodule

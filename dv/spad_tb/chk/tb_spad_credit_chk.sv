@@ -63,4 +63,8 @@ module tb_spad_credit_chk
   else `TB_SPAD_ERROR(("%0d credits in use, the output queue holds %0d", in_use_next,
                        OUT_QUEUE_DEPTH))
 
+  // Every credit in use, so the readout waits for the queue
+  c_credits_exhausted: cover property (@(posedge clk) disable iff (!rst_sync_n)
+    in_use_next == IN_USE_W'(OUT_QUEUE_DEPTH));
+
 endmodule

@@ -54,4 +54,8 @@ module tb_spad_stream_chk
     working && m_hist_tvalid && !m_hist_tready |=> $stable(m_hist_tdata) && $stable(m_hist_tlast))
   else `TB_SPAD_ERROR(("m_hist_tdata or m_hist_tlast changed while the beat waited"))
 
+  // Back-pressure on a waiting beat
+  c_stall: cover property (@(posedge clk) disable iff (!rst_n)
+    working && m_hist_tvalid && !m_hist_tready);
+
 endmodule
