@@ -261,6 +261,25 @@ above. The broken inputs were not run in Verilator. The watchdog was shown
 to fire in the same way: a throw-away copy of the case runner whose ``idle``
 command waited forever stopped spad_smoke with a watchdog error at cycle 69.
 
+3.2 Cover Points
+----------------
+
+The checkers also hold the cover points given in the following table. They
+are counted by Verilator in ``make coverage``.
+
+=========================================== =================================================================
+Cover point                                 Scenario
+=========================================== =================================================================
+``tb_spad_axil_chk.c_aw_before_w``          Write address taken before its data
+``tb_spad_axil_chk.c_w_before_aw``          Write data taken before its address
+``tb_spad_axil_chk.c_read_beside_write``    A read and a whole write taken in one cycle
+``tb_spad_axil_chk.c_slverr``               A write answered with SLVERR
+``tb_spad_stream_chk.c_stall``              A beat waiting on ``m_hist_tready``
+``tb_spad_bank_chk.c_event_beside_readout`` Events stored in one bank while the other is read out (SR-2)
+``tb_spad_bank_chk.c_handover_after_done``  A handover in the cycle after the previous readout freed its bank
+``tb_spad_credit_chk.c_credits_exhausted``  Every credit in use, so the readout waits for the output queue
+=========================================== =================================================================
+
 4 Tests
 =======
 
