@@ -268,6 +268,46 @@ module slr_spad_hist_chk
            $sampled(read_expect_q2));
   end
 
+  // --------------------------------------------------------------------------
+  // Coverage
+  // --------------------------------------------------------------------------
+
+  logic event_like_q1;
+  logic event_like_q2;
+  logic event_on_full;
+
+  assign event_like_q1 = frame_hist_event.valid && event_valid_q1
+      && frame_hist_event.bank == event_bank_id_q1 && frame_hist_event.word == event_word_q1;
+  assign event_like_q2 = frame_hist_event.valid && event_valid_q2
+      && frame_hist_event.bank == event_bank_id_q2 && frame_hist_event.word == event_word_q2;
+  assign event_on_full = frame_hist_event.valid
+      && shadow_known_q[frame_hist_event.bank][frame_hist_event.word]
+      && shadow_q[frame_hist_event.bank][frame_hist_event.word][frame_hist_event.lane]
+      == COUNT_FULL;
+
+  c_same_word_next :
+  cover property (@(posedge clk) disable iff (!rst_n) event_like_q1);
+
+  c_same_word_second :
+  cover property (@(posedge clk) disable iff (!rst_n) event_like_q2 && !event_like_q1);
+
+  c_same_word_other_bank :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      frame_hist_event.valid && event_valid_q1 && frame_hist_event.bank != event_bank_id_q1
+      && frame_hist_event.word == event_word_q1);
+
+  c_count_full :
+  cover property (@(posedge clk) disable iff (!rst_n) event_on_full);
+
+  c_read_clear_same_word :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      out_read && out_clear && read_hist_rd_cmd.bank == read_hist_clr_cmd.bank
+      && read_hist_rd_cmd.word == read_hist_clr_cmd.word);
+
+  c_update_beside_readout :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      frame_hist_event.valid && readout_bank[!frame_hist_event.bank]);
+
 endmodule
 
 bind slr_spad_hist slr_spad_hist_chk #(.BEAM(BEAM)) u_slr_spad_hist_chk (.*);
