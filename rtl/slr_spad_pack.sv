@@ -26,7 +26,8 @@ module slr_spad_pack
 );
 
   localparam int unsigned PAIR_W = WORD_BINS * CORR_W;
-  localparam int unsigned QUEUE_W = HIST_DATA_W + 1;
+  localparam int unsigned QUEUE_SLICES = 2;
+  localparam int unsigned SLICE_W = HIST_DATA_W / QUEUE_SLICES;
   localparam int unsigned QUEUE_COUNT_W = $clog2(OUT_QUEUE_DEPTH + 1);
   localparam logic [PREGATE_W-1:0] PREGATE_MAX = '1;
 
@@ -151,32 +152,55 @@ module slr_spad_pack
   // Output queue
   // --------------------------------------------------------------------------
 
-  logic                     queue_push;
-  logic                     queue_pop;
-  logic                     queue_empty;
+  logic                                        queue_push;
+  logic                                        queue_pop;
+  logic                                        queue_empty;
   // Full and the count are read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                     queue_full;
-  logic [QUEUE_COUNT_W-1:0] queue_count;
+  logic                                        queue_full;
+  logic [QUEUE_COUNT_W-1:0]                    queue_count;
+  // Every slice keeps the same occupancy as the queue of tlast
+  logic [ QUEUE_SLICES-1:0]                    slice_full;
+  logic [ QUEUE_SLICES-1:0]                    slice_empty;
+  logic [ QUEUE_SLICES-1:0][QUEUE_COUNT_W-1:0] slice_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign queue_push = beat_valid_q;
   assign queue_pop  = m_hist_tvalid && m_hist_tready;
 
+  // The beats are kept in slices of 4,096 bits or less, because synthesis
+  // refuses a larger memory in flops.
   slr_fifo #(
-      .WIDTH(QUEUE_W),
+      .WIDTH(1),
       .DEPTH(OUT_QUEUE_DEPTH)
-  ) u_queue (
+  ) u_queue_last (
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (queue_push),
-      .push_data({beat_last_q, beat_data_q}),
+      .push_data(beat_last_q),
       .pop      (queue_pop),
-      .pop_data ({m_hist_tlast, m_hist_tdata}),
+      .pop_data (m_hist_tlast),
       .full     (queue_full),
       .empty    (queue_empty),
       .count    (queue_count)
   );
+
+  for (genvar slice = 0; slice < QUEUE_SLICES; slice++) begin : g_queue
+    slr_fifo #(
+        .WIDTH(SLICE_W),
+        .DEPTH(OUT_QUEUE_DEPTH)
+    ) u_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .push     (queue_push),
+        .push_data(beat_data_q[slice*SLICE_W+:SLICE_W]),
+        .pop      (queue_pop),
+        .pop_data (m_hist_tdata[slice*SLICE_W+:SLICE_W]),
+        .full     (slice_full[slice]),
+        .empty    (slice_empty[slice]),
+        .count    (slice_count[slice])
+    );
+  end
 
   assign m_hist_tvalid  = !queue_empty;
   assign pack_read_done = queue_push && beat_final_q;

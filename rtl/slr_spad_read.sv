@@ -126,7 +126,8 @@ module slr_spad_read
   logic                credit_ok;
   logic                credit_take;
 
-  assign credit_ok = (credit_q != '0);
+  // A credit returned in this cycle can be taken at once
+  assign credit_ok = (credit_q != '0) || pack_read_credit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -11,25 +11,29 @@
 module slr_spad_pack_chk
   import slr_spad_pkg::*;
 #(
+    parameter  int unsigned QUEUE_SLICES  = 2,
     localparam int unsigned QUEUE_COUNT_W = $clog2(OUT_QUEUE_DEPTH + 1)
 ) (
-    input logic                                clk,
-    input logic                                rst_n,
-    input spad_hist_desc_t                     read_desc,
-    input spad_corr_item_t                     pileup_pack_item,
-    input logic                                pack_read_credit,
-    input logic                                pack_read_done,
-    input logic                                pack_regs_hist_sent,
-    input logic                                m_hist_tvalid,
-    input logic                                m_hist_tready,
-    input logic            [  HIST_DATA_W-1:0] m_hist_tdata,
-    input logic                                m_hist_tlast,
-    input logic                                pair_open_q,
-    input logic                                queue_push,
-    input logic                                queue_full,
-    input logic            [QUEUE_COUNT_W-1:0] queue_count,
-    input logic                                beat_last_q,
-    input logic                                beat_final_q
+    input logic                                                   clk,
+    input logic                                                   rst_n,
+    input spad_hist_desc_t                                        read_desc,
+    input spad_corr_item_t                                        pileup_pack_item,
+    input logic                                                   pack_read_credit,
+    input logic                                                   pack_read_done,
+    input logic                                                   pack_regs_hist_sent,
+    input logic                                                   m_hist_tvalid,
+    input logic                                                   m_hist_tready,
+    input logic            [  HIST_DATA_W-1:0]                    m_hist_tdata,
+    input logic                                                   m_hist_tlast,
+    input logic                                                   pair_open_q,
+    input logic                                                   queue_push,
+    input logic                                                   queue_full,
+    input logic            [QUEUE_COUNT_W-1:0]                    queue_count,
+    input logic                                                   beat_last_q,
+    input logic                                                   beat_final_q,
+    input logic                                                   queue_empty,
+    input logic            [ QUEUE_SLICES-1:0]                    slice_empty,
+    input logic            [ QUEUE_SLICES-1:0][QUEUE_COUNT_W-1:0] slice_count
 );
 
   // --------------------------------------------------------------------------
@@ -130,6 +134,12 @@ module slr_spad_pack_chk
   assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> !queue_full)
   else $error("slr_spad_pack: beat pushed into a full queue");
 
+  a_slices_agree :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slice_empty == {QUEUE_SLICES{queue_empty}} &&
+      slice_count == {QUEUE_SLICES{queue_count}})
+  else $error("slr_spad_pack: queue slices disagree on their occupancy");
+
   a_done_on_final :
   assert property (@(posedge clk) disable iff (!rst_n)
       pack_read_done == (queue_push && beat_final_q))
@@ -195,7 +205,7 @@ module slr_spad_pack_chk
 
 endmodule
 
-bind slr_spad_pack slr_spad_pack_chk u_slr_spad_pack_chk (.*);
+bind slr_spad_pack slr_spad_pack_chk #(.QUEUE_SLICES(QUEUE_SLICES)) u_slr_spad_pack_chk (.*);
 
 /* verilator lint_on UNUSEDSIGNAL */
 /* verilator lint_on SYNCASYNCNET */

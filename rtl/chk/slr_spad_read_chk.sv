@@ -161,7 +161,8 @@ module slr_spad_read_chk
   else $error("slr_spad_read: %0d credits above the queue depth", credit_q);
 
   a_credit_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) credit_take |-> credit_q != '0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      credit_take |-> credit_q != '0 || pack_read_credit)
   else $error("slr_spad_read: item issued without a credit");
 
   a_credit_returned :
