@@ -26,7 +26,10 @@ module slr_spad_pack
 );
 
   localparam int unsigned PAIR_W = WORD_BINS * CORR_W;
-  localparam int unsigned QUEUE_SLICES = 2;
+  // Largest memory that synthesis keeps in flops
+  localparam int unsigned FLOP_MEMORY_BITS = 4096;
+  localparam int unsigned QUEUE_SLICES = (HIST_DATA_W * OUT_QUEUE_DEPTH + FLOP_MEMORY_BITS - 1) /
+      FLOP_MEMORY_BITS;
   localparam int unsigned SLICE_W = HIST_DATA_W / QUEUE_SLICES;
   localparam int unsigned QUEUE_COUNT_W = $clog2(OUT_QUEUE_DEPTH + 1);
   localparam logic [PREGATE_W-1:0] PREGATE_MAX = '1;
@@ -168,8 +171,12 @@ module slr_spad_pack
   assign queue_push = beat_valid_q;
   assign queue_pop  = m_hist_tvalid && m_hist_tready;
 
-  // The beats are kept in slices of 4,096 bits or less, because synthesis
-  // refuses a larger memory in flops.
+  // The data of the beats is kept in slices within the flop memory limit,
+  // and tlast in a queue of its own.
+  if (HIST_DATA_W % QUEUE_SLICES != 0) begin : g_bad_slices
+    $error("slr_spad_pack: the beat does not split into %0d equal slices", QUEUE_SLICES);
+  end
+
   slr_fifo #(
       .WIDTH(1),
       .DEPTH(OUT_QUEUE_DEPTH)
