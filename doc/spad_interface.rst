@@ -513,6 +513,12 @@ The interfaces are given in the following table.
 =============================== ========================= ======================================================
 Signal                          Type                      Meaning
 =============================== ========================= ======================================================
+``regs_frame_cfg``              ``spad_cfg_t``            The staged copy while a commit is pending, else the
+                                                          active copy
+``frame_regs_cfg_take``         pulse                     One cycle after the port cycle of a shot start that
+                                                          opens a histogram, in which the frame unit sampled
+                                                          ``regs_frame_cfg``; the active copy takes what was
+                                                          sampled
 ``frame_hist_event[b]``         ``spad_bin_event_t``      One stored event of beam *b*: bank, word, lane
 ``frame_read_desc``,            ``spad_hist_desc_t``      Handover of a closed histogram (one-cycle valid): bank,
 ``frame_read_desc_valid``                                 first sequence number and time, true shot count,

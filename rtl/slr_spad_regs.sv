@@ -297,9 +297,11 @@ module slr_spad_regs
   spad_cfg_t active_q;
   spad_cfg_t sw_cfg;
   spad_cfg_t default_cfg;
+  spad_cfg_t offered_q;
   logic      pending_q;
   logic      commit_error_q;
   logic      commit_go;
+  logic      commit_go_q;
 
   always_comb begin
     sw_cfg            = '0;
@@ -331,13 +333,25 @@ module slr_spad_regs
     end
   end
 
-  // The frame unit latches regs_frame_cfg when it takes, so the active copy
-  // follows exactly what the opening histogram holds
+  // The frame unit samples regs_frame_cfg in the port cycle of the opening
+  // shot start and takes it one cycle later. The active copy loads what was
+  // offered in that cycle, and a commit that went through in that same cycle
+  // stays pending, because the histogram holds the copy from before it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offered_q   <= default_cfg;
+      commit_go_q <= 1'b0;
+    end else begin
+      offered_q   <= regs_frame_cfg;
+      commit_go_q <= commit_go;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= default_cfg;
     end else if (frame_regs_cfg_take) begin
-      active_q <= regs_frame_cfg;
+      active_q <= offered_q;
     end
   end
 
@@ -345,7 +359,7 @@ module slr_spad_regs
     if (!rst_n) begin
       pending_q <= 1'b0;
     end else if (commit_go || frame_regs_cfg_take) begin
-      pending_q <= commit_go;
+      pending_q <= commit_go || commit_go_q;
     end
   end
 

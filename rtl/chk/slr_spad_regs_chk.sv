@@ -73,10 +73,10 @@ module slr_spad_regs_chk
       !frame_regs_cfg_take |=> $stable(active))
   else $error("slr_spad_regs: active settings changed outside a histogram start");
 
-  a_take_gets_staged :
+  a_take_gets_offered :
   assert property (@(posedge clk) disable iff (!rst_n)
-      frame_regs_cfg_take && pending |=> active == $past(staged))
-  else $error("slr_spad_regs: the opening histogram did not take the staged settings");
+      frame_regs_cfg_take |=> active == $past(regs_frame_cfg, 2))
+  else $error("slr_spad_regs: the active copy is not what the opening histogram sampled");
 
   a_staged_on_commit :
   assert property (@(posedge clk) disable iff (!rst_n) !commit_go |=> $stable(staged))
