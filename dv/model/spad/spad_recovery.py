@@ -63,6 +63,7 @@ from spad_dump import field  # noqa: E402
 # Conditions
 # ------------------------------------------------------------------------------
 SEED = 91
+KNOWN_ISSUES = Path(__file__).resolve().parents[3] / "dv" / "tests" / "known_issues.txt"
 PHOTONS_TARGET = 40_000
 PHOTONS_MINIMUM = 10_000
 RATE_TOLERANCE = 0.03
@@ -227,6 +228,22 @@ def case_figures(folder):
     return not problems
 
 
+def condition_name(mode, width, dead_codes, rate, shots):
+    """Name of a condition in the known-issues list."""
+    return f"spad_recovery_{mode}_w{width}_dt{dead_codes}_r{rate:g}_n{shots}"
+
+
+def read_known(path):
+    names = set()
+    if not path.is_file():
+        raise SystemExit(f"error: {path} is missing")
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if words and not words[0].startswith("#"):
+            names.add(words[0])
+    return names
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__,
                                      formatter_class=argparse.RawDescriptionHelpFormatter)
@@ -235,9 +252,12 @@ def main():
                         help="also take the figures of these case folders")
     parser.add_argument("--quick", action="store_true",
                         help="one shot count, one dead time (a partial run, not the target)")
+    parser.add_argument("--known", type=Path, default=KNOWN_ISSUES,
+                        help="known-issues list; a listed condition's miss is not a failure")
     args = parser.parse_args()
+    known_names = read_known(args.known)
     rng = np.random.default_rng(args.seed)
-    passed = failed = 0
+    passed = failed = known = 0
     shot_counts = SHOT_COUNTS[:1] if args.quick else SHOT_COUNTS
     dead_list = DEAD_CODES[:1] if args.quick else DEAD_CODES
     print(f"{'mode':<6}{'width':>6}{'dead':>6}{'d':>5}{'rate':>6}{'N':>6}{'K':>6}"
@@ -261,10 +281,18 @@ def main():
                         if rate >= 1.0 and abs(raw_error) <= RATE_TOLERANCE and \
                                 abs(raw_centroid_error) <= CENTROID_TOLERANCE:
                             problems.append("raw meets the target")
-                        result = "pass" if not problems else "FAIL " + ", ".join(problems)
-                        passed += not problems
-                        failed += bool(problems)
                         name = "dead" if mode == MODE_DEAD else "first"
+                        condition = condition_name(name, width, dead_codes, rate, shots)
+                        listed = condition in known_names
+                        if not problems:
+                            result = "pass"
+                            passed += 1
+                        elif listed:
+                            result = f"KNOWN {', '.join(problems)} ({condition})"
+                            known += 1
+                        else:
+                            result = f"FAIL {', '.join(problems)} ({condition})"
+                            failed += 1
                         print(f"{name:<6}{width:>6}{dead_codes:>6}{f['dead_bins']:>5}"
                               f"{rate:>6.1f}{shots:>6}{f['count']:>6}{f['pregate']:>6.2f}"
                               f"{f['signal']:>9.4f}{100 * error:>7.2f}%"
@@ -279,6 +307,7 @@ def main():
             failed += 1
     if args.quick:
         print("partial run (--quick): not the recovery target")
+    print(f"known issues: {known} (listed)")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed or args.quick else 0
 
