@@ -338,6 +338,77 @@ module slr_spad_pileup_chk
     $error("slr_spad_pileup: classes on a header or word");
   end
 
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+
+  logic in_dead_word;
+  logic in_trailer_q;
+  logic out_corrected;
+
+  assign in_dead_word = in_word && read_desc.cfg.mode == MODE_DEAD;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_trailer_q <= 1'b0;
+    end else begin
+      in_trailer_q <= read_pileup_item.valid && read_pileup_item.kind == ITEM_TRAILER;
+    end
+  end
+
+  always_comb begin
+    out_corrected = 1'b0;
+    for (int l = 0; l < WORD_BINS; l++) begin
+      if (pileup_pack_item.values[l] != '0 && pileup_pack_item.values[l] != CORR_SATURATED) begin
+        out_corrected = 1'b1;
+      end
+    end
+  end
+
+  c_guard_word :
+  cover property (@(posedge clk) disable iff (!rst_n) in_word && read_pileup_item.guard);
+
+  c_header_after_trailer :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      in_trailer_q && read_pileup_item.valid && read_pileup_item.kind == ITEM_HEADER);
+
+  c_dead_rotation_0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      in_dead_word && read_desc.cfg.dead_bins[LANE_W-1:0] == LANE_W'(0));
+
+  c_dead_rotation_1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      in_dead_word && read_desc.cfg.dead_bins[LANE_W-1:0] == LANE_W'(1));
+
+  c_dead_rotation_2 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      in_dead_word && read_desc.cfg.dead_bins[LANE_W-1:0] == LANE_W'(2));
+
+  c_dead_rotation_3 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      in_dead_word && read_desc.cfg.dead_bins[LANE_W-1:0] == LANE_W'(3));
+
+  c_dead_longest :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      in_dead_word && read_desc.cfg.dead_bins == '1);
+
+  c_corrected :
+  cover property (@(posedge clk) disable iff (!rst_n) out_word && !due.raw && out_corrected);
+
+  c_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n) out_word && out_saturated != '0);
+
+  c_negative :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      out_trailer && pileup_pack_item.classes.negative != '0);
+
+  c_no_info_not_negative :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      out_trailer && pileup_pack_item.classes.no_info > pileup_pack_item.classes.negative);
+
+  c_full :
+  cover property (@(posedge clk) disable iff (!rst_n) out_word && pileup_regs_counts.full != '0);
+
 endmodule
 
 bind slr_spad_pileup slr_spad_pileup_chk #(.LATENCY(LATENCY)) u_slr_spad_pileup_chk (.*);
