@@ -253,6 +253,40 @@ module slr_spad_frame_chk
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+
+  c_two_closed :
+  cover property (@(posedge clk) disable iff (!rst_n) &ctrl_frame_bank_closed);
+
+  c_closed_beside_readout :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      |ctrl_frame_bank_closed && |ctrl_frame_bank_readout);
+
+  c_accumulating_beside_closed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      |ctrl_frame_bank_accum && |ctrl_frame_bank_closed);
+
+  c_handover_after_done :
+  cover property (@(posedge clk) disable iff (!rst_n) read_frame_done ##1 frame_read_desc_valid);
+
+  c_take_at_close :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      frame_regs_cfg_take && |ctrl_frame_bank_accum);
+
+  c_implicit_end_close :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      frame_read_desc_valid && close_implicit_q[frame_read_desc.bank]);
+
+  c_short_histogram :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      frame_read_desc_valid && frame_read_desc.short_hist);
+
+  c_dropped_shots :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      frame_read_desc_valid && frame_read_desc.dropped != '0);
+
 endmodule
 
 bind slr_spad_frame slr_spad_frame_chk u_slr_spad_frame_chk (.*);
