@@ -203,6 +203,25 @@ module slr_spad_pack_chk
       m_hist_tdata[3:0] == KIND_TRAILER && m_hist_tdata[11:8] == port_beam_q)
   else $error("slr_spad_pack: tlast on a beat that is not the trailer of its packet");
 
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+
+  c_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_full);
+
+  c_stream_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) m_hist_tvalid && !m_hist_tready);
+
+  c_trailer_short :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      item_valid && pileup_pack_item.kind == ITEM_TRAILER && read_desc.short_hist);
+
+  c_trailer_pregate_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      item_valid && pileup_pack_item.kind == ITEM_TRAILER &&
+      read_desc.pregate[pileup_pack_item.beam] == '1);
+
 endmodule
 
 bind slr_spad_pack slr_spad_pack_chk #(.QUEUE_SLICES(QUEUE_SLICES)) u_slr_spad_pack_chk (.*);

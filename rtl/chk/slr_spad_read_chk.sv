@@ -301,6 +301,30 @@ module slr_spad_read_chk
   assert property (@(posedge clk) disable iff (!rst_n) read_frame_done |-> !busy)
   else $error("slr_spad_read: bank freed while the readout is busy");
 
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+
+  c_credits_exhausted :
+  cover property (@(posedge clk) disable iff (!rst_n) busy && credit_q == '0);
+
+  c_credit_taken_on_return :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      credit_take && credit_q == '0 && pack_read_credit);
+
+  c_guard_word :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      read_pileup_item.valid && read_pileup_item.guard);
+
+  c_beams_skipped :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      frame_read_desc_valid && frame_read_desc.cfg.beam_mask != '1);
+
+  c_handover_after_done :
+  cover property (@(posedge clk) disable iff (!rst_n) frame_read_desc_valid && $past(
+      read_frame_done
+  ));
+
 endmodule
 
 bind slr_spad_read slr_spad_read_chk u_slr_spad_read_chk (.*);
