@@ -442,26 +442,44 @@ Pile-up recovery                   Within 3% and 0.1 bin (SR-5)                 
 6 Runs
 ======
 
-The runs behind this plan are given in the following table. Figures of the
-coverage and recovery targets were not measured for it. The generated sets
-were those that ``make spad-cases`` had written into ``build/cases`` at the
-time.
+The runs behind this plan are given in the following table. The generated
+sets were those that ``make spad-cases`` had written into ``build/cases`` at
+the time. The recovery figures were not measured for this plan.
 
 =================================================================== =============================================
 Run                                                                 Outcome
 =================================================================== =============================================
-Test runner, simulator, every test whose name starts with spad\_,   120 runs passed; spad_drops_reduced and
-every seed                                                          spad_reset_reduced failed on all three seeds
-                                                                    (section 6.1)
-Test runner, Verilator, every test whose name starts with spad\_,   40 tests passed
-first seed only
+Test runner in the simulator, the 46 tests whose names start with   138 runs passed
+spad\_, seeds 1 to 3 (the tests of ``make test`` for this block)
+The steps of ``make coverage`` over the same 46 tests, first seed   46 runs passed; SPAD RTL lines 98.9% (1,166 of
+only, in Verilator                                                  1,179), branches 99.4% (673 of 677); every
+                                                                    cover point of section 3.2 hit
 Checkers against broken inputs (section 3.1)                        23 broken inputs caught, the run without one
                                                                     passed
 =================================================================== =============================================
 
-The two reduced cases passed on every seed until the output queue was made
-16 beats deep. Their expected values were written by a model that still
-holds a queue of 32 beats, so more shots are dropped in the design than in
-the case while a histogram of 20 beats waits behind ``ready 0``. They are to
-be regenerated. The recovery cases run through the block were added to the
-list after the Verilator run. ``make coverage`` was not run for this plan.
+The cover points of section 3.2 were hit as follows in that run:
+c_aw_before_w 4 times, c_w_before_aw 6, c_read_beside_write 6, c_slverr
+128, c_stall 132,927, c_event_beside_readout 11,516, c_handover_after_done
+15 and c_credits_exhausted 198,543. The whole test list, with the waveform
+processor's tests, was not run for this plan, so the block-wide figures of
+``make coverage`` are not given here.
+
+6.1 Failures Found
+------------------
+
+The failures that these tests found while the block was built are given in
+the following table. Each has since been corrected and its test passes.
+
+=================================== ===========================================================
+Test                                Failure
+=================================== ===========================================================
+spad_short, spad_short_reduced      Short histograms corrected with the SHOTS setting instead
+                                    of their true shot count (sections 4.3 and 5.1)
+spad_requests_meet,                 COMMIT_PENDING cleared when a COMMIT was taken in the cycle
+spad_requests_meet_reduced          of the shot start that opens a histogram (section 7.4)
+spad_drops_reduced,                 Expected values written for an output queue of 32 beats
+spad_reset_reduced                  after the specification had set 16 (model, section 6.1)
+spad_latency, spad_short            An ``end`` command before the last histogram of the case
+                                    (case writer, section 2 of this plan)
+=================================== ===========================================================
