@@ -195,8 +195,10 @@ start. The readout reads each word once, writes it back as zero, and frees
 the bank when the last word of the last enabled beam has been cleared and the
 last trailer has entered the output queue.
 
-At most one histogram can be closed and waiting, because a histogram needs a
-free bank to open.
+Both banks can hold closed histograms at once, when a histogram opened in the
+free bank closes while the other one still drains. They are handed over in
+the order in which they closed, and no shot is accepted until the first one
+has been read out and its bank freed.
 
 4.5 Shot acceptance and drops
 -----------------------------
@@ -204,8 +206,8 @@ free bank to open.
 A shot start is accepted when the block is enabled, the bank clear after
 reset has ended, and either a histogram is open or a bank is free (the free
 bank then takes the new histogram). The shot is dropped when no histogram is
-open and no bank is free, that is while one bank holds a closed histogram
-waiting for the readout of the other. A dropped shot takes its sequence
+open and no bank is free, that is while one bank holds a closed histogram and
+the other is under readout or holds a closed histogram too. A dropped shot takes its sequence
 number, its events are discarded and counted in ``CNT_EVENTS_DROPPED``, and
 ``CNT_DROPPED_SHOTS`` counts it. The next histogram's header gives the number
 of shots dropped since the previous histogram opened, in 16 bits stopping at

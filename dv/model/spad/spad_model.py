@@ -380,8 +380,12 @@ class Model:
     def _bank_free(self, t):
         """True when a shot start at t finds a free bank (no histogram open)."""
         self._advance(t)
-        if not self.waiting or self.reading is None:
+        held = len(self.waiting) + (self.reading is not None)
+        if held < 2:
             return True
+        # Both banks closed, the first still draining before its handover
+        if self.reading is None:
+            return False
         if self._stalled(self.reading) or t < self.reading.end[0] - MARGIN:
             return False
         raise ModelUncertain(f"shot start at cycle {t} while a histogram waits and the "
