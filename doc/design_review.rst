@@ -143,3 +143,42 @@ of a 500 kHz shot period for a large-build gate and its spacing, sums that
 stay below 2^19, one access per cycle on each accumulator bank with an odd
 read-to-write latency, the memory sizes, and a post-gate latency below 128
 cycles with the bottom delay line included.
+
+4 SPAD Histogrammer
+===================
+
+The plan of the SPAD histogrammer was reviewed in the same way before its
+design, by a reviewer who worked concrete cases through it. Every finding
+below held, and the fix is in the SPAD Histogrammer Interface Specification.
+The findings, their fixes and the tests or runs that cover them are given in
+the following table.
+
+====== ======== ============================================= ============================================= ========================================
+Id     Severity Failing case                                  Fix                                           Covered by
+====== ======== ============================================= ============================================= ========================================
+SR-1   Serious  N = 8: the 8th shot ends and the laser stops. The closed bank is handed to the readout as   ``spad_latency`` (``latency 64`` after
+                The closed bank went to the readout only at a soon as it has closed, its events have        the last shot of a run with no further
+                later shot start, so the histogram waited     drained and the other bank is free (section   shot start), the testbench's handover
+                forever.                                      4.4).                                         checker
+SR-2   Serious  Last event of shot 8 at t, shot end at t + 1, The readout starts only after the update      ``spad_word0``, ``spad_back_to_back``,
+                shot 9 start at t + 2: the readout read word  pipeline has drained (DRAIN_CYCLES), and      the event-conservation and bank-
+                0 while its read-modify-write was in flight.  every event carries its bank tag, which the   ownership checkers, ``spad_hist`` unit
+                                                              forwarding compares as well as the word.      testbench
+SR-3   Serious  First-photon mode with pre-gate background:   A per-beam pre-gate count starts W in first-  ``spad_pregate``, ``spad_pregate_large``
+                most shots fire before the gate, yet A = N,   photon mode; dead-time mode holds DEAD_BINS   (both modes), ``make spad-recovery``
+                so every corrected bin reads low.             guard bins before output bin 0.               (pre-gate background in every condition)
+SR-4   Serious  BIN_SHIFT = 3 with a dead time of one bin     The farthest bin of W counts half (A in half  ``spad_bin_width``,
+                starting mid-bin: whole-bin dead time over-   counts), and the generator applies the dead   ``spad_bin_width_large``, ``make
+                corrects by 19%.                              time in TDC codes.                            spad-recovery`` (bin widths 1 to 8)
+SR-5   Serious  0.1 photons per shot, N = 100: a per-         The target is taken over K seeded histograms  ``make spad-recovery``; eight
+                histogram 3% and 0.1-bin target fails on      with K x lambda x N of at least 10,000, and   conditions at 3 photons per shot and
+                honest data.                                  the raw histograms are shown to miss at 1 to  N = 100 miss (known issues)
+                                                              3 photons per shot.
+SR-6   Minor    First-photon mode after every shot has fired: A is signed; A <= 0 reads 0 (no               ``spad_armed_limits``,
+                A = 0 and h = 0 match both rules; W > N wraps information) and is tested first, then h >= A ``spad_armed_limits_reduced``,
+                an unsigned A.                                reads the saturated code; negative A is       ``spad_pileup`` unit testbench
+                                                              counted.
+SR-7   Minor    ENABLE shadowed like the other settings, so   ENABLE acts at the end of the open shot,      ``spad_short``, ``spad_short_reduced``
+                disabling after shot 10 of 1,024 never makes  outside the commit rule, and the histogram is
+                a short histogram.                            sent with its true shot count.
+====== ======== ============================================= ============================================= ========================================

@@ -22,18 +22,18 @@ readout of a histogram that is already in memory.
 The builds are given in the following table. The reduced build is for
 formal proofs only.
 
-=========================== ==================== ==================
-Parameter                   Shipped              Reduced
-=========================== ==================== ==================
-Beams (``BEAMS``)           16                   2
-Bins per beam (``NUM_BINS``) 64 to 1,024, steps   8 to 64, steps of
-                            of 8                 8
-Bins per bank               1,024                64
-Shots per histogram *N*     1 to 1,024           1 to 4
-Histogram memory            64 fakeregfile_128x64 flops
-                            macros
-File list                   ``rtl/slr_spad.f``   ``rtl/slr_spad_reduced.f``
-=========================== ==================== ==================
+============================= ====================== ==========================
+Parameter                     Shipped                Reduced
+============================= ====================== ==========================
+Beams (``BEAMS``)             16                     2
+Bins per beam (``NUM_BINS``)  64 to 1,024, steps of  8 to 64, steps of 8
+                              8
+Bins per bank                 1,024                  64
+Shots per histogram *N*       1 to 1,024             1 to 4
+Histogram memory              64 fakeregfile_128x64  flops
+                              macros
+File list                     ``rtl/slr_spad.f``     ``rtl/slr_spad_reduced.f``
+============================= ====================== ==========================
 
 1.1 Conventions
 ---------------
