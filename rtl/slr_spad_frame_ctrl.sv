@@ -225,9 +225,8 @@ module slr_spad_frame_ctrl
   assign ctrl_frame_pulse_error_s1 = end_implicit || end_stray;
 
   // The settings were sampled in the port cycle of the start and are taken
-  // one cycle later. A COMMIT that lands in that port cycle is therefore made
-  // active here instead of staying pending, and the next histogram still opens
-  // with it.
+  // one cycle later, so the registers make active the copy offered in that
+  // port cycle
   assign frame_regs_cfg_take       = open;
 
   // --------------------------------------------------------------------------
