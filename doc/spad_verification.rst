@@ -451,6 +451,7 @@ Run                                                                 Outcome
 =================================================================== =============================================
 Test runner in the simulator, the 46 tests whose names start with   138 runs passed
 spad\_, seeds 1 to 3 (the tests of ``make test`` for this block)
+Test runner in Verilator, the same 46 tests, seeds 1 to 3           138 runs passed
 The steps of ``make coverage`` over the same 46 tests, first seed   46 runs passed; SPAD RTL lines 98.9% (1,166 of
 only, in Verilator                                                  1,179), branches 99.4% (673 of 677); every
                                                                     cover point of section 3.2 hit
