@@ -214,7 +214,7 @@ formal:
 # Units whose own tests pass; each has its share of the mutant table drawn.
 MUTANT_UNITS ?= capture accum gain mfilt surf bottom range regs
 
-mutants:
+mutants: cases spad-cases spad-pileup-vectors
 	$(PYTHON) dv/mutants/run_mutants.py -j $(JOBS) $(MUTANT_UNITS)
 
 # ------------------------------------------------------------------------------

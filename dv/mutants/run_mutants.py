@@ -25,7 +25,9 @@ WORK = ROOT / "build" / "mutants"
 PROOF_BUILDS = ("large", "small")
 PROOF_TIMEOUT = 600.0
 COPIED = ("Makefile", "rtl", "dv", "tools")
-SHARED = ("dv/tests/cases",)
+# Committed cases, and the sets and vectors written into build/cases by the
+# test targets, which make mutants runs first
+SHARED = ("dv/tests/cases", "build/cases")
 
 
 def read_table(units):
@@ -78,6 +80,7 @@ def make_copy(row):
         else:
             shutil.copy2(source, work / name)
     for name in SHARED:
+        (work / name).parent.mkdir(parents=True, exist_ok=True)
         (work / name).symlink_to(ROOT / name)
     return work
 
