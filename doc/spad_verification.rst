@@ -189,9 +189,10 @@ tb_spad_credit_chk  a_credit_bound                   Items that take a credit (h
                                                      never exceed ``OUT_QUEUE_DEPTH`` (6.1, 8)
 \                   a_credit_returned_once           No credit returned while none is in use
 tb_spad_order_chk   a_packets_in_order               Taken beats follow the handovers in order: per enabled beam a
-                                                     header (KIND 1, beam, SEQ, NUM_BINS of the descriptor),
-                                                     *B*/8 bin beats without tlast and a trailer (KIND 2, beam,
-                                                     SEQ) with tlast (6.1)
+                                                     header whose fields all match the handed descriptor, *B*/8
+                                                     bin beats without tlast and a trailer with tlast whose beam,
+                                                     SEQ, PREGATE and SHORT, DROPS and PREGATE_FULL flags match
+                                                     it (6.1 to 6.3, 8)
 \                   a_done_per_handover              One ``pack_read_done`` per handover (8)
 tb_spad_event_chk   a_events_conserved               At each handover, every port event of the histogram's shots
                                                      on an enabled beam in the gate was stored exactly once, in
@@ -245,6 +246,9 @@ after reset
 ``m_hist_tlast`` held low           spad_back_to_back   a_packets_in_order                      111 times
 ``seq_first`` of the descriptor + 1 spad_back_to_back   a_packets_in_order                      24 times
 ``pack_read_done`` doubled          spad_back_to_back   a_done_per_handover                     7 times
+``tod_first`` of the descriptor + 1 spad_back_to_back   a_packets_in_order                      12 times
+``short_hist`` of the descriptor    spad_short          a_packets_in_order                      9 times
+inverted
 Fourth stored event of beam 1       spad_back_to_back   a_events_conserved                      1 time
 removed
 Fourth stored event of beam 1 moved spad_back_to_back   a_events_conserved                      1 time
@@ -455,7 +459,7 @@ Test runner in Verilator, the same 46 tests, seeds 1 to 3           138 runs pas
 The steps of ``make coverage`` over the same 46 tests, first seed   46 runs passed; SPAD RTL lines 98.9% (1,166 of
 only, in Verilator                                                  1,179), branches 99.4% (673 of 677); every
                                                                     cover point of section 3.2 hit
-Checkers against broken inputs (section 3.1)                        23 broken inputs caught, the run without one
+Checkers against broken inputs (section 3.1)                        25 broken inputs caught, the run without one
                                                                     passed
 =================================================================== =============================================
 

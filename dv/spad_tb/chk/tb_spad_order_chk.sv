@@ -12,6 +12,8 @@
 
 module tb_spad_order_chk
   import slr_spad_pkg::*;
+  import tb_spad_pkg::header_text;
+  import tb_spad_pkg::trailer_text;
 (
   input logic                   clk,
   input logic                   rst_sync_n,
@@ -69,6 +71,14 @@ module tb_spad_order_chk
         fault_text = $sformatf("header of beam %0d seq %0d expected, got kind %0d beam %0d seq %0d num_bins %0d last %0b",
                                beam, desc.seq_first, header.kind, header.beam, header.seq_first,
                                header.num_bins, last);
+      end else if (header.format != BEAT_FORMAT || header.mode != 2'(desc.cfg.mode) ||
+                   header.bin_shift != desc.cfg.bin_shift ||
+                   header.dead_bins != desc.cfg.dead_bins ||
+                   header.shots != 11'(desc.shots) || header.dropped != desc.dropped ||
+                   header.gate_start != desc.cfg.gate_start[beam] ||
+                   header.tod_first != desc.tod_first) begin
+        fault_text = $sformatf("header of beam %0d seq %0d differs from its handover: %s",
+                               beam, desc.seq_first, header_text(data));
       end
     end else if (position <= bin_beats) begin
       if (last) fault_text = $sformatf("m_hist_tlast on bin beat %0d of beam %0d", position - 1,
@@ -79,6 +89,12 @@ module tb_spad_order_chk
         fault_text = $sformatf("trailer of beam %0d seq %0d expected, got kind %0d beam %0d seq %0d last %0b",
                                beam, desc.seq_first, trailer.kind, trailer.beam,
                                trailer.seq_first, last);
+      end else if (trailer.format != BEAT_FORMAT || trailer.pregate != desc.pregate[beam] ||
+                   trailer.flags[FLAG_SHORT] != desc.short_hist ||
+                   trailer.flags[FLAG_DROPS] != (desc.dropped != 0) ||
+                   trailer.flags[FLAG_PREGATE_FULL] != (desc.pregate[beam] == '1)) begin
+        fault_text = $sformatf("trailer of beam %0d seq %0d differs from its handover: %s",
+                               beam, desc.seq_first, trailer_text(data));
       end
     end
 
