@@ -217,7 +217,8 @@ Shot starts while the clear after reset runs are dropped in the same way,
 but only while ENABLE is 1. While ENABLE is 0, shot starts are not accepted,
 take no sequence number and count nothing, and events are ignored, except
 that a shot already open runs to its end with its events counted and
-histogrammed.
+histogrammed. A shot start that meets such an open shot still ends it in the
+previous cycle and counts a framing error (section 2.1), and opens no shot.
 
 5 Pile-up Correction
 ====================

@@ -337,7 +337,7 @@ class Model:
         hist.beats, hist.raw, hist.classes = histogram_output(hist, self.build.beams)
         if self.ready == 0:
             beats = self._beat_count(hist)
-            if self.queued_since_zero + beats > OUT_QUEUE_DEPTH - 2:
+            if self.queued_since_zero + beats > OUT_QUEUE_DEPTH:
                 hist.end = (None, None)
             else:
                 low, high = self._readout_span(hist, 100)
