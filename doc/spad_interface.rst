@@ -22,18 +22,18 @@ readout of a histogram that is already in memory.
 The builds are given in the following table. The reduced build is for
 formal proofs only.
 
-=========================== ==================== ==================
-Parameter                   Shipped              Reduced
-=========================== ==================== ==================
-Beams (``BEAMS``)           16                   2
-Bins per beam (``NUM_BINS``) 64 to 1,024, steps   8 to 64, steps of
-                            of 8                 8
-Bins per bank               1,024                64
-Shots per histogram *N*     1 to 1,024           1 to 4
-Histogram memory            64 fakeregfile_128x64 flops
-                            macros
-File list                   ``rtl/slr_spad.f``   ``rtl/slr_spad_reduced.f``
-=========================== ==================== ==================
+============================= ====================== ==========================
+Parameter                     Shipped                Reduced
+============================= ====================== ==========================
+Beams (``BEAMS``)             16                     2
+Bins per beam (``NUM_BINS``)  64 to 1,024, steps of  8 to 64, steps of 8
+                              8
+Bins per bank                 1,024                  64
+Shots per histogram *N*       1 to 1,024             1 to 4
+Histogram memory              64 fakeregfile_128x64  flops
+                              macros
+File list                     ``rtl/slr_spad.f``     ``rtl/slr_spad_reduced.f``
+============================= ====================== ==========================
 
 1.1 Conventions
 ---------------
@@ -195,8 +195,10 @@ start. The readout reads each word once, writes it back as zero, and frees
 the bank when the last word of the last enabled beam has been cleared and the
 last trailer has entered the output queue.
 
-At most one histogram can be closed and waiting, because a histogram needs a
-free bank to open.
+Both banks can hold closed histograms at once, when a histogram opened in the
+free bank closes while the other one still drains. They are handed over in
+the order in which they closed, and no shot is accepted until the first one
+has been read out and its bank freed.
 
 4.5 Shot acceptance and drops
 -----------------------------
@@ -204,8 +206,8 @@ free bank to open.
 A shot start is accepted when the block is enabled, the bank clear after
 reset has ended, and either a histogram is open or a bank is free (the free
 bank then takes the new histogram). The shot is dropped when no histogram is
-open and no bank is free, that is while one bank holds a closed histogram
-waiting for the readout of the other. A dropped shot takes its sequence
+open and no bank is free, that is while one bank holds a closed histogram and
+the other is under readout or holds a closed histogram too. A dropped shot takes its sequence
 number, its events are discarded and counted in ``CNT_EVENTS_DROPPED``, and
 ``CNT_DROPPED_SHOTS`` counts it. The next histogram's header gives the number
 of shots dropped since the previous histogram opened, in 16 bits stopping at
@@ -215,7 +217,8 @@ Shot starts while the clear after reset runs are dropped in the same way,
 but only while ENABLE is 1. While ENABLE is 0, shot starts are not accepted,
 take no sequence number and count nothing, and events are ignored, except
 that a shot already open runs to its end with its events counted and
-histogrammed.
+histogrammed. A shot start that meets such an open shot still ends it in the
+previous cycle and counts a framing error (section 2.1), and opens no shot.
 
 5 Pile-up Correction
 ====================
@@ -298,7 +301,7 @@ Each closed histogram is sent as one packet per enabled beam, in ascending
 beam order. A packet is a header beat, *B*/8 bin beats and a trailer beat,
 with ``m_hist_tlast`` on the trailer. Histograms leave in the order in which
 they closed. The readout reads one word (four bins) per cycle, guard words
-included, while the output queue of ``OUT_QUEUE_DEPTH`` (32) beats has room
+included, while the output queue of ``OUT_QUEUE_DEPTH`` (16) beats has room
 for what it reads, so back-pressure loses nothing and a full histogram of 16
 beams x 1,024 bins is read in about 4,100 cycles with ``m_hist_tready`` high.
 The header of the first beam is on the port within 64 cycles of the cycle of
@@ -513,6 +516,12 @@ The interfaces are given in the following table.
 =============================== ========================= ======================================================
 Signal                          Type                      Meaning
 =============================== ========================= ======================================================
+``regs_frame_cfg``              ``spad_cfg_t``            The staged copy while a commit is pending, else the
+                                                          active copy
+``frame_regs_cfg_take``         pulse                     One cycle after the port cycle of a shot start that
+                                                          opens a histogram, in which the frame unit sampled
+                                                          ``regs_frame_cfg``; the active copy takes what was
+                                                          sampled
 ``frame_hist_event[b]``         ``spad_bin_event_t``      One stored event of beam *b*: bank, word, lane
 ``frame_read_desc``,            ``spad_hist_desc_t``      Handover of a closed histogram (one-cycle valid): bank,
 ``frame_read_desc_valid``                                 first sequence number and time, true shot count,
