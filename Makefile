@@ -234,7 +234,8 @@ formal:
 # Mutants
 # ------------------------------------------------------------------------------
 # Units whose own tests pass; each has its share of the mutant table drawn.
-MUTANT_UNITS ?= capture accum gain mfilt surf bottom range regs
+MUTANT_UNITS ?= capture accum gain mfilt surf bottom range regs \
+                spad_frame spad_hist spad_read spad_pileup spad_pack spad_regs
 
 mutants: cases spad-cases spad-pileup-vectors
 	$(PYTHON) dv/mutants/run_mutants.py -j $(JOBS) $(MUTANT_UNITS)
