@@ -22,9 +22,11 @@ spad-cases: $(SPAD_CASE_STAMP)
 $(SPAD_CASE_STAMP): $(SPAD_MODEL_SOURCES) $(foreach case,$(SPAD_CASES),$(wildcard $(case)/*))
 	mkdir -p $(CASE_DIR)
 	$(PYTHON) $(SPAD_MODEL_DIR)/gen_spad_cases.py --set generated --out $(CASE_DIR)
+	$(PYTHON) $(SPAD_MODEL_DIR)/gen_spad_stress.py --out $(CASE_DIR)
 	$(PYTHON) $(SPAD_MODEL_DIR)/gen_spad_cases.py --check --out dv/tests/cases
 	$(PYTHON) $(SPAD_MODEL_DIR)/check_spad_cases.py $(SPAD_CASES) \
-	  $(addprefix $(CASE_DIR)/,$(shell $(PYTHON) $(SPAD_MODEL_DIR)/gen_spad_cases.py --list))
+	  $(addprefix $(CASE_DIR)/,$(shell $(PYTHON) $(SPAD_MODEL_DIR)/gen_spad_cases.py --list)) \
+	  $(addprefix $(CASE_DIR)/,$(shell $(PYTHON) $(SPAD_MODEL_DIR)/gen_spad_stress.py --list --out $(CASE_DIR)))
 	touch $@
 
 # ------------------------------------------------------------------------------
