@@ -751,8 +751,32 @@ RECOVERY_PHOTONS = 40_000
 MODE_DEAD_TIME = 1
 MODE_FIRST_PHOTON = 2
 
+def case_stray_mask(out, build="spad", seed=27):
+    case = Case(build, seed, 0x1B000, "events outside any shot on enabled and disabled beams, "
+                "counted with the default mask before the first histogram and with the "
+                "active BEAM_MASK after it")
+    bring_up(case)
+    beams = case.build.beams
+    every = (1 << beams) - 1
+    codes = [3 * beam + 5 for beam in range(beams)]
+    configure(case, shots=1, num_bins=64, beam_mask=0b101 & every, gate_start=[0] * beams)
+    case.bus(0, 0, every, codes)              # stray, no histogram yet: all beams
+    case.idle(120)
+    case.read(REG_COUNTERS + 0x14)
+    send_shot(case, [[20], [21], [22]][:beams] + [[]] * max(0, beams - 3), gap=20)
+    case.bus(0, 0, every, codes)              # stray, mask active: beams 0 and 2
+    case.bus(0, 0, 0b110 & every, codes)      # stray on beams 1 and 2
+    case.idle(120)
+    case.read(REG_COUNTERS + 0x14)
+    case.write(REG_CTRL, 0, expect=RESP_OKAY)
+    case.end(20000)
+    read_counters(case)
+    return case
+
+
 COMMITTED = {
     "smoke": case_smoke,
+    "stray_mask": case_stray_mask,
     "back_to_back": case_back_to_back,
     "same_bin": case_same_bin,
     "latency": case_latency,
