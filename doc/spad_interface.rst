@@ -530,7 +530,8 @@ Signal                          Type                      Meaning
 ``read_frame_init_done``        level                     The clear after reset has ended
 ``read_hist_rd_cmd``            ``spad_word_cmd_t``       Read of a word of a bank of a beam; the word is on
                                                           ``hist_read_data[beam]`` ``HIST_READ_LATENCY`` (2)
-                                                          cycles later
+                                                          cycles later and stays there until the next read of
+                                                          that beam
 ``read_hist_clr_cmd``           ``spad_word_cmd_t``       Write of zero to a word of a bank of a beam
 ``read_hist_init_clear``,       level, word               Write of zero to this word of both banks of every
 ``read_hist_init_word``                                   beam

@@ -268,6 +268,16 @@ module slr_spad_hist_chk
            $sampled(read_expect_q2));
   end
 
+  // The word read stays on hist_read_data until the next read of this beam
+  a_read_data_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$past(read_hist_rd_cmd.valid && read_hist_rd_cmd.beam == BEAM_W'(BEAM), 2) |->
+      $stable(hist_read_data))
+  else begin
+    failures++;
+    $error("slr_spad_hist %0d: read data changed with no read two cycles before", BEAM);
+  end
+
   // --------------------------------------------------------------------------
   // Coverage
   // --------------------------------------------------------------------------
