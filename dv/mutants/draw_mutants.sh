@@ -84,7 +84,7 @@ draw_class() {
       continue
     fi
     if result=$(apply_operator "$class" "$text"); then
-      printf '%s%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$letter" "$next_id" "$unit" "$class" "$file" "$line" \
+      printf '%s%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$letter" "$next_id" "$unit" "$class" "$file" "$line" \
         "${result%%$'\t'*}" "$text" "${result#*$'\t'}" "$test" >> "$table"
       next_id=$((next_id + 1))
       taken=$((taken + 1))

@@ -23,6 +23,7 @@ TABLES = (
 WAIVER_LIMIT = 2
 WORK = ROOT / "build" / "mutants"
 PROOF_BUILDS = ("large", "small")
+SPAD_PROOF_BUILDS = ("spad", "spad_reduced")
 PROOF_TIMEOUT = 600.0
 COPIED = ("Makefile", "rtl", "dv", "tools")
 # Committed cases, and the sets and vectors written into build/cases by the
@@ -194,7 +195,8 @@ def prove(row, job, build):
 
 
 def prove_all(row, job):
-    outcomes = [(build, *prove(row, job, build)) for build in PROOF_BUILDS]
+    builds = SPAD_PROOF_BUILDS if row["unit"].startswith("spad_") else PROOF_BUILDS
+    outcomes = [(build, *prove(row, job, build)) for build in builds]
     passed = all(ok for _, ok, _ in outcomes)
     detail = "; ".join(f"{build} {text}" for build, _, text in outcomes)
     return row, job, passed, detail
