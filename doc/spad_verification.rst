@@ -208,9 +208,9 @@ assigns each cycle's events to their shot by the rules of section 2.1 and
 keeps them until the handover of the histogram whose descriptor names them
 (``seq_first`` to ``seq_first`` + ``shots`` − 1). Events of other shots,
 dropped shots included, are discarded there, and any of them stored in a
-bank shows as a difference. A shot start while ENABLE is 0 is taken to leave
-an open shot running (section 4.5), which the specification does not state
-for a start without an end in the same cycle.
+bank shows as a difference. Every shot start ends an open shot, and only a
+start while enabled opens a new one, whose events are those of its own cycle
+on (sections 2.1 and 4.5).
 
 3.1 Checkers Against Broken Inputs
 ----------------------------------

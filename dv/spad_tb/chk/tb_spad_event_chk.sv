@@ -87,15 +87,20 @@ module tb_spad_event_chk
     int unsigned owner;
 
     // Owner of this cycle's events: the shot that a start opens, else the
-    // shot open before it, ending here or not (section 2.1)
+    // shot open before it, ending here or not. Every start ends an open shot,
+    // and only a start while enabled opens one (sections 2.1 and 4.5).
     owner_known = shot_open;
     owner       = open_seq;
     if (tdc_shot_end && shot_open) begin
       end_cycle[open_seq] = edges;
       shot_open = 1'b0;
     end
-    if (tdc_shot_start && regs_frame_enable) begin
+    if (tdc_shot_start) begin
       if (shot_open) end_cycle[open_seq] = edges - 1;
+      shot_open   = 1'b0;
+      owner_known = 1'b0;
+    end
+    if (tdc_shot_start && regs_frame_enable) begin
       shot_open   = 1'b1;
       open_seq    = seq_next;
       seq_next    = seq_next + 1;
