@@ -116,11 +116,13 @@ $(CASE_DIR)/.%.stamp: dv/model/%.py $(MODEL_SOURCES)
 # Simulation
 # ------------------------------------------------------------------------------
 # Hand-worked checks of the model's surface, bottom and range arithmetic run
-# ahead of the simulations that use its expected records.
+# ahead of the simulations that use its expected records, and the SPAD
+# logarithm table must match its generator.
 .PHONY: model-checks
 model-checks:
 	$(PYTHON) dv/model/test_surface.py
 	$(PYTHON) dv/model/test_bottom_range.py
+	$(PYTHON) rtl/slr_spad_log_table.py --check
 
 test: cases model-checks
 	$(PYTHON) dv/scripts/run_tests.py --sim $(SIM) -j $(JOBS)
