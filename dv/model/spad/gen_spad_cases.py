@@ -674,7 +674,7 @@ def saturation(case, beams_used, modes):
             codes = [0] * beams
             codes[0] = 1000 + 9                          # one bin to 65,535
             if beams_used > 1:
-                codes[1] = 10 if i % 2 else 1000 + 63     # pre-gate count to 65,535
+                codes[1] = 10 if i % 8 else 1000 + 63     # pre-gate count to 65,535
             case.bus(int(i == 0), int(i == events - 1), mask, codes)
         case.idle(20)
         case.end(50000)
