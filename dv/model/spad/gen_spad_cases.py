@@ -665,7 +665,7 @@ def case_full_rate_reduced(out):
 def saturation(case, beams_used, modes):
     beams = case.build.beams
     mask = (1 << beams_used) - 1
-    events = 65_600
+    events = 75_000
     for mode, dead in modes:
         bins = 64 if mode == 0 else min(64, case.build.bins_max - 8)
         configure(case, shots=1, num_bins=bins, mode=mode, dead_bins=dead, beam_mask=mask,
