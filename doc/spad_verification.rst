@@ -367,7 +367,9 @@ coverage of the specification's features is given in the following table
 =============================== ==========================================================
 Feature (section)               Tests
 =============================== ==========================================================
-Framing errors (2.1)            spad_framing, spad_framing_reduced, regs_commit
+Framing errors (2.1)            spad_framing, spad_framing_reduced, spad_stray_mask, the
+                                random framing stress cases spad_stress_01 to 24,
+                                regs_commit
 Reset, clear after reset (3)    spad_reset, spad_reset_reduced, reset_ports, regs_access
 Sequence numbers, time (4.1)    every case (header SEQ and TOD), regs_commit
 Binning, gate, guard (4.2)      spad_smoke, spad_same_bin, spad_bin_width,
@@ -377,7 +379,8 @@ Count saturation (4.2)          spad_saturation, spad_saturation_reduced
 Close, short histograms (4.3)   spad_short, spad_short_reduced
 Handover, drain (4.4)           spad_back_to_back, spad_word0, spad_latency; the bank and
                                 event checkers in every run
-Drops (4.5)                     spad_drops, spad_drops_reduced, spad_reset, drops_saturate
+Drops (4.5)                     spad_drops, spad_drops_reduced, spad_reset, drops_saturate,
+                                spad_stress_01 to 24
 Correction (5.1, 5.2)           spad_pregate, spad_bin_width, spad_armed_limits,
                                 spad_backpressure, spad_recovery_sets,
                                 spad_recovery_rtl_first, spad_recovery_rtl_dead, the
