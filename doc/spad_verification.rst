@@ -452,20 +452,20 @@ Pile-up recovery                   Within 3% and 0.1 bin (SR-5)                 
 The runs behind this plan are given in the following table. The recovery
 figures were not measured for this plan.
 
-=================================================================== =============================================
-Run                                                                 Outcome
-=================================================================== =============================================
-Test runner in the simulator, the 67 tests whose names start with   201 runs passed
+================================================================= ==============================================
+Run                                                               Outcome
+================================================================= ==============================================
+Test runner in the simulator, the 67 tests whose names start with 201 runs passed
 spad\_, seeds 1 to 3 (the tests of ``make test`` for this block),
 generated sets written by their generators into a private folder
-Test runner in Verilator, the 46 tests listed before the stray      138 runs passed
+Test runner in Verilator, the 46 tests listed before the stray    138 runs passed
 event and stress cases were added, seeds 1 to 3
-The steps of ``make coverage`` over those 46 tests, first seed     46 runs passed; SPAD RTL lines 98.9% (1,166 of
-only, in Verilator                                                  1,179), branches 99.4% (673 of 677); every
-                                                                    cover point of section 3.2 hit
-Checkers against broken inputs (section 3.1)                        25 broken inputs caught, the run without one
-                                                                    passed
-=================================================================== =============================================
+The steps of ``make coverage`` over those 46 tests, first seed    46 runs passed; SPAD RTL lines 98.9% (1,166 of
+only, in Verilator                                                1,179), branches 99.4% (673 of 677); every
+                                                                  cover point of section 3.2 hit
+Checkers against broken inputs (section 3.1)                      25 broken inputs caught, the run without one
+                                                                  passed
+================================================================= ==============================================
 
 The cover points of section 3.2 were hit as follows in that run:
 c_aw_before_w 4 times, c_w_before_aw 6, c_read_beside_write 6, c_slverr
