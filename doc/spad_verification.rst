@@ -367,7 +367,9 @@ coverage of the specification's features is given in the following table
 =============================== ==========================================================
 Feature (section)               Tests
 =============================== ==========================================================
-Framing errors (2.1)            spad_framing, spad_framing_reduced, regs_commit
+Framing errors (2.1)            spad_framing, spad_framing_reduced, spad_stray_mask, the
+                                random framing stress cases spad_stress_01 to 24,
+                                regs_commit
 Reset, clear after reset (3)    spad_reset, spad_reset_reduced, reset_ports, regs_access
 Sequence numbers, time (4.1)    every case (header SEQ and TOD), regs_commit
 Binning, gate, guard (4.2)      spad_smoke, spad_same_bin, spad_bin_width,
@@ -377,7 +379,8 @@ Count saturation (4.2)          spad_saturation, spad_saturation_reduced
 Close, short histograms (4.3)   spad_short, spad_short_reduced
 Handover, drain (4.4)           spad_back_to_back, spad_word0, spad_latency; the bank and
                                 event checkers in every run
-Drops (4.5)                     spad_drops, spad_drops_reduced, spad_reset, drops_saturate
+Drops (4.5)                     spad_drops, spad_drops_reduced, spad_reset, drops_saturate,
+                                spad_stress_01 to 24
 Correction (5.1, 5.2)           spad_pregate, spad_bin_width, spad_armed_limits,
                                 spad_backpressure, spad_recovery_sets,
                                 spad_recovery_rtl_first, spad_recovery_rtl_dead, the
@@ -446,22 +449,23 @@ Pile-up recovery                   Within 3% and 0.1 bin (SR-5)                 
 6 Runs
 ======
 
-The runs behind this plan are given in the following table. The generated
-sets were those that ``make spad-cases`` had written into ``build/cases`` at
-the time. The recovery figures were not measured for this plan.
+The runs behind this plan are given in the following table. The recovery
+figures were not measured for this plan.
 
-=================================================================== =============================================
-Run                                                                 Outcome
-=================================================================== =============================================
-Test runner in the simulator, the 46 tests whose names start with   138 runs passed
-spad\_, seeds 1 to 3 (the tests of ``make test`` for this block)
-Test runner in Verilator, the same 46 tests, seeds 1 to 3           138 runs passed
-The steps of ``make coverage`` over the same 46 tests, first seed   46 runs passed; SPAD RTL lines 98.9% (1,166 of
-only, in Verilator                                                  1,179), branches 99.4% (673 of 677); every
-                                                                    cover point of section 3.2 hit
-Checkers against broken inputs (section 3.1)                        25 broken inputs caught, the run without one
-                                                                    passed
-=================================================================== =============================================
+================================================================= ==============================================
+Run                                                               Outcome
+================================================================= ==============================================
+Test runner in the simulator, the 67 tests whose names start with 201 runs passed
+spad\_, seeds 1 to 3 (the tests of ``make test`` for this block),
+generated sets written by their generators into a private folder
+Test runner in Verilator, the 46 tests listed before the stray    138 runs passed
+event and stress cases were added, seeds 1 to 3
+The steps of ``make coverage`` over those 46 tests, first seed    46 runs passed; SPAD RTL lines 98.9% (1,166 of
+only, in Verilator                                                1,179), branches 99.4% (673 of 677); every
+                                                                  cover point of section 3.2 hit
+Checkers against broken inputs (section 3.1)                      25 broken inputs caught, the run without one
+                                                                  passed
+================================================================= ==============================================
 
 The cover points of section 3.2 were hit as follows in that run:
 c_aw_before_w 4 times, c_w_before_aw 6, c_read_beside_write 6, c_slverr
