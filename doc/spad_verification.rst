@@ -461,7 +461,7 @@ generated sets written by their generators into a private folder
 Test runner in Verilator, the same 67 tests, seeds 1 to 3         201 runs passed (in two runs: the 46
                                                                   earlier tests, then the stray-event and
                                                                   stress cases)
-The steps of ``make coverage`` over the 46 earlier tests, first  46 runs passed; SPAD RTL lines 98.9% (1,166 of
+The steps of ``make coverage`` over the 46 earlier tests, first   46 runs passed; SPAD RTL lines 98.9% (1,166 of
 seed only, in Verilator                                           1,179), branches 99.4% (673 of 677); every
                                                                   cover point of section 3.2 hit
 Checkers against broken inputs (section 3.1)                      25 broken inputs caught, the run without one
