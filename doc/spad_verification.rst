@@ -444,7 +444,28 @@ Raw histograms                     Bit-exact over every case (raw monitor)      
 Corrected counts                   Bit-exact with the model, and within 0.1% or  ``make test``,
                                    1/64 count of float64 Coates                  ``make spad-cases``
 Pile-up recovery                   Within 3% and 0.1 bin (SR-5)                  ``make spad-recovery``
+Mutants                            Each of the 30 drawn faults caught by its     ``make mutants``
+                                   test, at most two waived on an equivalence
+                                   proof
 ================================== ============================================= ========================
+
+5.1 Mutants
+-----------
+
+The block has its own 30 mutants, deliberate test bugs drawn by
+``dv/mutants/draw_mutants.sh`` with ``MUTANT_SET=spad`` into
+``dv/mutants/spad_mutants.tsv``, with the shares of
+``dv/mutants/spad_allocation.txt`` (half in control logic; the packer has no
+line that a datapath operator changes, and the histogram unit one). Each
+is applied to a copy of the design and run against the tests named in its
+row. Two rows that did not build (an elaboration loop and a stage check that
+stops elaboration) left the table for ``dv/mutants/spad_left.tsv`` and were
+drawn again. S03 survived its first run and is caught by ``spad_stray_mask``,
+which was written for it, and S08 by the histogram unit's checker of held
+read data. S27 and S30 add an address base that is a multiple of 16 instead
+of subtracting it before the cut to the index width, so they are equivalent, and are waived
+in ``dv/mutants/spad_waivers.txt`` on eqy proofs in both SPAD builds.
+
 
 6 Runs
 ======
