@@ -1,11 +1,11 @@
-==========================================================
-Sliders-LRP Waveform and Ranging Processor: Design Review
-==========================================================
+=========================
+Sliders-LRP Design Review
+=========================
 
 1 Findings
 ==========
 
-The architecture was reviewed before design by reviewers who had no part in
+The waveform processor's architecture was reviewed before design by reviewers who had no part in
 it, working concrete cases through the plan. A second reading of the plan
 against the requirements added findings DR-9 to DR-14. Every finding below
 held, and the fix is in the interface specification. The findings, their
