@@ -5,13 +5,13 @@ Sliders-LRP Design Review
 1 Findings
 ==========
 
-The waveform processor's architecture was reviewed before design by reviewers who had no part in
-it, working concrete cases through the plan. A second reading of the plan
-against the requirements added findings DR-9 to DR-14. Every finding below
-held, and the fix is in the interface specification. The findings, their
-fixes and the tests or runs that cover them are given in the following
-table. The tests named are in the test list, and the unit testbenches run
-with them.
+The waveform processor's architecture was reviewed before design by
+reviewers who had no part in it, working concrete cases through the plan. A
+second reading of the plan against the requirements added findings DR-9 to
+DR-14. Every finding below held, and the fix is in the interface
+specification. The findings, their fixes and the tests or runs that cover
+them are given in the following table. The tests named are in the test list,
+and the unit testbenches run with them.
 
 ====== ======== ============================================= ============================================= ==================================
 Id     Severity Failing case                                  Fix                                           Covered by
