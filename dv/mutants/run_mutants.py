@@ -35,7 +35,7 @@ def read_table(units):
     rows = []
     for path, _ in TABLES:
         if not path.is_file():
-            continue
+            raise SystemExit(f"error: mutant table {path.relative_to(ROOT)} is missing")
         with open(path) as table:
             lines = [line for line in table if not line.startswith("#")]
         rows += list(csv.DictReader(lines, delimiter="\t"))
@@ -46,8 +46,9 @@ def read_waivers():
     """{id: (proof job, reason)}. A waiver stands only on its equivalence proof."""
     waivers = {}
     for _, path in TABLES:
-        if path.is_file():
-            waivers.update(read_waiver_file(path))
+        if not path.is_file():
+            raise SystemExit(f"error: waiver list {path.relative_to(ROOT)} is missing")
+        waivers.update(read_waiver_file(path))
     return waivers
 
 
@@ -211,6 +212,12 @@ def main():
 
     rows = read_table(set(arguments.units))
     waivers = read_waivers()
+    # A unit named on the command line without rows would be skipped silently
+    unknown = sorted(set(arguments.units) - {row["unit"] for row in rows})
+    if unknown:
+        print(f"error: no mutant rows for {' '.join(unknown)}", file=sys.stderr)
+        print("0 passed, 1 failed")
+        return 1
     if not rows:
         print("error: no mutants selected", file=sys.stderr)
         print("0 passed, 1 failed")
