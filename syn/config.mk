@@ -61,9 +61,11 @@ export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(SLR_DATA_ONLY_TIMING)
 export PRE_IO_PLACEMENT_TCL         = $(SLR_DATA_ONLY_TIMING)
 export PRE_GLOBAL_PLACE_TCL         = $(SLR_DATA_ONLY_TIMING)
 
-# Hold is repaired to 20 ps of slack at both corners (ps, the unit of the
-# cell libraries).
-export HOLD_SLACK_MARGIN            = 20
+# The routed layout must keep 20 ps of hold slack at both corners (ps, the
+# unit of the cell libraries). Hold is repaired to 40 ps before routing,
+# because routed wires took 6 ps from the repaired slack in the last layout.
+export SLR_HOLD_SIGNOFF_MARGIN      = 20
+export HOLD_SLACK_MARGIN            = 40
 
 # Worst paths and slack of each corner for the sign-off check
 export POST_FINAL_REPORT_TCL        = $(SLR_ROOT)/syn/signoff_report.tcl
