@@ -16,6 +16,7 @@ PNR_DIR       ?= $(BUILD_DIR)/pnr
 PNR_THREADS   ?= 4
 PNR_EXE       ?= $(shell command -v laypnr)
 PNR_CORNERS   := WC BC
+PNR_HOLD_MARGIN := $(shell sed -n 's/^export  *SLR_HOLD_SIGNOFF_MARGIN *= *//p' $(LAYOUT_CONFIG))
 EQ_THREADS    ?= 2
 EQ_WALL       ?= 3600
 
@@ -93,7 +94,9 @@ $(addprefix pnr-layout-,$(PNR_BUILDS)): pnr-layout-%:
 	  { tail -n 20 $(call pnr_root,$*)/flow.log; echo "layout failed, see $(call pnr_root,$*)/flow.log"; exit 1; }
 
 $(addprefix pnr-check-,$(PNR_BUILDS)): pnr-check-%:
+	@test -n "$(PNR_HOLD_MARGIN)" || { echo "error: $(LAYOUT_CONFIG) sets no SLR_HOLD_SIGNOFF_MARGIN" >&2; exit 1; }
 	$(PYTHON) tools/pnr_check.py --name "layout of the $* build" --corners $(PNR_CORNERS) \
+	  --hold-margin $(PNR_HOLD_MARGIN) \
 	  --logs $(call pnr_logs,$*) --reports $(call pnr_reports,$*)
 
 $(addprefix pnr-eq-,$(PNR_BUILDS)): pnr-eq-%:

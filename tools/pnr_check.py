@@ -2,7 +2,8 @@
 # ==============================================================================
 # pnr_check.py : sign-off check of one laypnr layout
 # ==============================================================================
-"""Reads the layout's reports and fails on any open, DRC or negative slack."""
+"""Reads the layout's reports and fails on any open, DRC, negative slack or
+hold slack below the margin."""
 
 import argparse
 import json
@@ -41,7 +42,7 @@ def read_json(path, check):
         return {}
 
 
-def read_signoff(path, corners, check):
+def read_signoff(path, corners, hold_margin, check):
     if not path.is_file():
         check.fail(f"{path} is missing")
         return
@@ -81,6 +82,9 @@ def read_signoff(path, corners, check):
             print(f"  {kind:5} slack {corner:3}       {value:8.1f} ps")
             if value < 0:
                 check.fail(f"negative {kind} slack at corner {corner}: {value} ps")
+            elif kind == "hold" and value < hold_margin:
+                check.fail(f"hold slack at corner {corner} is {value} ps, below the "
+                           f"margin of {hold_margin} ps")
 
 
 def read_drc(route_json, drc_report, check):
@@ -140,11 +144,13 @@ def main():
     parser.add_argument("--reports", type=Path, required=True, help="the flow's report folder")
     parser.add_argument("--corners", nargs="+", required=True)
     parser.add_argument("--name", default="layout")
+    parser.add_argument("--hold-margin", type=float, required=True,
+                        help="hold slack in ps that every corner must keep")
     args = parser.parse_args()
 
     check = Check()
     print(f"Sign-off of {args.name}")
-    read_signoff(args.reports / "6_signoff.rpt", args.corners, check)
+    read_signoff(args.reports / "6_signoff.rpt", args.corners, args.hold_margin, check)
     read_drc(args.logs / "5_2_route.json", args.reports / "5_route_drc.rpt", check)
     read_size(args.logs / "6_report.json", check)
     read_run(args.logs, check)
