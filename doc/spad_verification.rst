@@ -447,6 +447,9 @@ Pile-up recovery                   Within 3% and 0.1 bin (SR-5)                 
 Mutants                            Each of the 30 drawn faults caught by its     ``make mutants``
                                    test, at most two waived on an equivalence
                                    proof
+Formal proofs                      Every job proved, the seven of section 7      ``make formal``
+                                   among them, each within 3 minutes on one
+                                   core
 ================================== ============================================= ========================
 
 5.1 Mutants
@@ -487,6 +490,9 @@ seed only, in Verilator                                           1,179), branch
                                                                   cover point of section 3.2 hit
 Checkers against broken inputs (section 3.1)                      25 broken inputs caught, the run without one
                                                                   passed
+``make formal`` with JOBS=2, the four jobs of the waveform        11 passed, 0 failed; the times of section 7
+processor and the seven of section 7
+Proofs against broken RTL (section 7.3)                           19 broken copies caught
 ================================================================= ==============================================
 
 The cover points of section 3.2 were hit as follows in that run:
@@ -514,3 +520,191 @@ spad_reset_reduced                  after the specification had set 16 (model, s
 spad_latency, spad_short            An ``end`` command before the last histogram of the case
                                     (case writer, section 2 of this plan)
 =================================== ===========================================================
+
+7 Formal Proofs
+===============
+
+``make formal`` proves six properties of the block by k-induction on the
+reduced build (``rtl/slr_spad_reduced.f``: two beams, 64 bins per bank and
+at most 4 shots per histogram), beside the proofs of the waveform processor.
+Each SymbiYosys job in ``formal`` takes one unit, or the frame unit with the
+histogram units, with every input free but for the assumptions of section
+7.2, which hold what the specification guarantees at that input. Every job
+is a full proof by k-induction at the depth given, not a bounded one, and a
+failed, undecided or timed-out proof fails the target. The properties are
+immediate assertions in the harnesses ``formal/slr_fv_spad_*.sv``. The
+assertions whose names start with ``h_`` are invariants of the units' state
+that let the induction close at a small depth, and they are proved with the
+rest.
+
+The jobs are given in the following table, with the times of one run of
+``make formal`` with two parallel jobs (JOBS=2). Run alone with one process
+(``sby -j 1``), no job took more than 8 s.
+
+============ ===================== =============================== ============ ===== =====
+Job          Units                 Property                        Engine       Depth Time
+============ ===================== =============================== ============ ===== =====
+spad_seq     slr_spad_frame        Sequence numbers                smtbmc yices 3     1 s
+spad_framing slr_spad_frame        Framing errors                  smtbmc yices 3     1 s
+spad_bank    slr_spad_frame, both  Bank ownership                  smtbmc yices 4     4 s
+             slr_spad_hist
+spad_read    slr_spad_read         Output flow control (readout    smtbmc yices 6     2 s
+                                   credits), bank ownership
+                                   (readout side)
+spad_pileup  slr_spad_pileup       Output flow control (item path) smtbmc yices 2     8 s
+spad_pack    slr_spad_pack         Output flow control (output     smtbmc yices 4     2 s
+                                   queue)
+spad_regs    slr_spad_regs         Counters, settings commit       smtbmc yices 3     4 s
+============ ===================== =============================== ============ ===== =====
+
+7.1 Properties
+--------------
+
+The properties, the assertions that prove them and their concurrent forms in
+the bound checkers are given in the following table. The section numbers are
+those of the interface specification.
+
+=================== ============================================== ==========================================
+Property            Proved by (job: assertions)                    Concurrent form (checker: assertions)
+=================== ============================================== ==========================================
+Sequence numbers    spad_seq: a_seq_reset, a_seq_step,             None. The SEQ field of every header and
+(4.1)               a_seq_wrap. SEQ_NEXT is 0 after reset, and     trailer is compared with the model in
+                    each value is the one before plus 1, modulo    every case.
+                    2^32, when a shot start was seen while
+                    enabled in the port cycle two cycles before,
+                    and the one before otherwise.
+Framing errors      spad_framing: a_framing_count. Each port       None. The cases read ``CNT_FRAMING``.
+(2.1, 4.5)          cycle counts one error for a start that ends
+                    an open shot or an end with no shot open
+                    while enabled, and one for events on beams of
+                    the active settings with no shot open while
+                    enabled.
+Bank ownership      spad_bank: a_handover_idle, a_handover_once    slr_spad_frame_chk: a_handover_idle,
+(3, 4.4, 7.4)       (no handover while a bank is under readout,    a_event_not_readout.
+                    one handover for each histogram opened),       slr_spad_hist_chk: a_event_bank_not_read,
+                    a_event_not_owned, a_write_not_owned (no       a_readout_no_update, a_init_no_event.
+                    event read and no update written in a bank     slr_spad_read_chk: a_read_bank,
+                    from its handover to its freed pulse),         a_clear_bank. tb_spad_bank_chk: all
+                    a_event_not_clearing, a_write_not_clearing
+                    (none during the clear after reset),
+                    a_handover_cleared, a_handover_settings.
+                    spad_read: a_read_owned, a_clear_owned (reads
+                    and clears only in the bank under readout),
+                    a_done_busy, a_init_held, a_init_clear
+Output flow control spad_read: a_credit_rule, a_credit_only_item   slr_spad_read_chk: a_credit_range,
+(6.1, 8)            (an item takes a credit exactly when it is a   a_credit_taken, a_credit_returned,
+                    header, the first of a pair of output words    a_credit_step. slr_spad_pileup_chk:
+                    or a trailer), a_credit_bound, a_credit_range. a_out_valid, a_out_fields.
+                    spad_pileup: a_item_valid, a_item_fields       slr_spad_pack_chk: a_queue_room,
+                    (every item but a guard word leaves 16 cycles  a_credit_per_beat. tb_spad_credit_chk:
+                    later, in order). spad_pack: a_queue_room,     a_credit_bound, a_credit_returned_once
+                    a_queue_bound, a_credit_per_beat,
+                    a_credit_returned
+Counters (7.2)      spad_regs: a_counter_step, a_counter_stop, for None. The cases read the counters.
+                    each of the ten counters. A counter steps by
+                    the events of the cycle before and stops at
+                    2^32 − 1, and after ``CLEAR_COUNTERS`` it
+                    holds the events of the clearing cycle.
+Settings commit     spad_regs: a_staged, a_commit_error,           slr_spad_regs_chk: a_active_on_take,
+(7.3)               a_active, a_cfg_legal. The staged copy takes   a_take_gets_offered, a_staged_on_commit
+                    the whole software copy at a commit that
+                    keeps the rules and changes at no other time,
+                    a refused commit sets COMMIT_ERR, the active
+                    copy changes only when a histogram opens, and
+                    the settings offered to the frame unit keep
+                    the rules.
+=================== ============================================== ==========================================
+
+The sequence number and the counters are checked against their own values
+in the cycle before, and the induction starts from any state, with these
+registers free in it. The step from 2^32 − 1 to 0 of the sequence number and
+the stop of every counter at 2^32 − 1 are therefore proved, although no
+simulation reaches them.
+
+7.2 Assumptions
+---------------
+
+The assumptions of the jobs and the proofs that discharge them are given in
+the following table. spad_seq, spad_framing, spad_pileup and spad_regs have
+none. The assumptions are discharged job by job, not by a proof of the units
+together, and the proofs that pass through the correction rely on spad_pileup
+for its items: the packer receives an item only after it left the readout,
+and guard words, which take no credit, leave nothing.
+
+========== ================================================== =====================================
+Job        Assumption                                         Discharged by
+========== ================================================== =====================================
+spad_bank  ``read_frame_done`` only while a bank is under     spad_read: a_done_busy
+           readout
+spad_bank  ``read_frame_init_done`` stays high once high, and spad_read: a_init_held, a_init_clear
+           ``read_hist_init_clear`` is its inverse
+spad_bank  ``regs_frame_cfg`` keeps the commit rules          spad_regs: a_cfg_legal
+spad_read  A handover only while no bank is under readout,    spad_bank: a_handover_idle,
+           and after the clear after reset                    a_handover_cleared
+spad_read  The settings of a handed histogram keep the commit spad_bank: a_handover_settings
+           rules
+spad_read  ``pack_read_credit`` only while items that left    spad_pack: a_credit_returned, with
+           the readout hold credits                           spad_pileup
+spad_pack  Items that take a credit, less the credits         spad_read: a_credit_bound, with
+           returned, never exceed ``OUT_QUEUE_DEPTH``         spad_pileup
+========== ================================================== =====================================
+
+7.3 Proofs Against Broken RTL
+-----------------------------
+
+Each job was run on deliberately broken copies of its unit before it was
+relied on. These are deliberate test bugs, applied by a throw-away script to
+a copy of the RTL outside the repository and not committed. The broken
+copies and the assertions that failed are given in the following table.
+Every copy failed its job, in the induction step unless the table says
+otherwise, and the RTL as it is proves every job.
+
+======================================================= ============ ===================================
+Broken copy                                             Job          Assertions that failed
+======================================================= ============ ===================================
+Sequence number held at 2^32 − 1 instead of wrapping    spad_seq     a_seq_step, a_seq_wrap
+Shot starts numbered while disabled                     spad_seq     a_seq_step
+Shot end with no shot open counted while disabled       spad_framing a_framing_count
+Both errors of a cycle counted as one                   spad_framing a_framing_count
+``DRAIN_CYCLES`` of 5                                   spad_bank    a_write_not_owned
+Handover while a bank is under readout                  spad_bank    a_handover_idle
+Bank returned to closed instead of free after readout   spad_bank    h_opened
+Shots accepted during the clear after reset             spad_bank    h_cleared
+Guard words take credits                                spad_read    a_credit_rule
+Words issued without a credit                           spad_read    a_credit_range, h_credit_sum
+One credit more than ``OUT_QUEUE_DEPTH`` after reset    spad_read    a_credit_range, h_credit_sum (base
+                                                                     case, second step)
+Reads sent to the other bank                            spad_read    a_read_owned, h_read_cmd
+Guard words leave the correction                        spad_pileup  a_item_valid
+Credit returned for each beat pushed, not taken         spad_pack    a_credit_per_beat
+Queue of ``m_hist_tlast`` one beat short                spad_pack    a_queue_room
+Counters wrap instead of stopping                       spad_regs    a_counter_step, a_counter_stop
+Commit kept without the rules                           spad_regs    a_staged
+Active copy loaded from the copy offered at the take    spad_regs    a_active
+Guard bins left out of the rule of ``DEAD_BINS``        spad_regs    a_cfg_legal, a_staged,
+                                                                     h_staged_legal
+======================================================= ============ ===================================
+
+A failure in the induction step may start from a state that cannot be
+reached, but each of these copies breaks a rule of the specification. A
+copy that frees the bank without waiting for the last clear to leave was not
+caught, because that clear is written in the cycle before the freed pulse.
+To show that the assumptions leave the properties something to check, the
+same harnesses with cover statements were run in cover mode, outside the
+repository. Under each job's assumptions they reached a handover of each
+bank, an update written beside a readout, every credit in use (step 47), a
+full output queue, a guard word, a kept and a refused commit, and a framing
+count of 2.
+
+7.4 Limits
+----------
+
+The proofs run on the reduced build only. They do not cover the values of
+the correction, the histogram counts, the beat contents or the register read
+path, which the testbench compares with the model. The helper invariants and
+some properties read internal signals of the units (pipeline stages, bank
+states, credit counts), and spad_framing takes the beam mask of the active
+settings from the frame unit. The interface specification does not say
+whether a shot end with no shot open counts as a framing error while
+``CTRL.ENABLE`` is 0 (sections 2.1 and 4.5). The RTL and the model do not
+count it, and spad_framing proves that reading.
