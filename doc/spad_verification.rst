@@ -492,7 +492,7 @@ Checkers against broken inputs (section 3.1)                      25 broken inpu
                                                                   passed
 ``make formal`` with JOBS=2, the four jobs of the waveform        11 passed, 0 failed; the times of section 7
 processor and the seven of section 7
-Proofs against broken RTL (section 7.3)                           19 broken copies caught
+Proofs against broken RTL (section 7.3)                           25 broken copies caught
 ================================================================= ==============================================
 
 The cover points of section 3.2 were hit as follows in that run:
@@ -546,7 +546,7 @@ Job          Units                 Property                        Engine       
 ============ ===================== =============================== ============ ===== =====
 spad_seq     slr_spad_frame        Sequence numbers                smtbmc yices 3     1 s
 spad_framing slr_spad_frame        Framing errors                  smtbmc yices 3     1 s
-spad_bank    slr_spad_frame, both  Bank ownership                  smtbmc yices 4     4 s
+spad_bank    slr_spad_frame, both  Bank handover and ownership     smtbmc yices 4     4 s
              slr_spad_hist
 spad_read    slr_spad_read         Output flow control (readout    smtbmc yices 6     2 s
                                    credits), bank ownership
@@ -579,17 +579,25 @@ Framing errors      spad_framing: a_framing_count. Each port       None. The cas
                     while enabled, and one for events on beams of
                     the active settings with no shot open while
                     enabled.
-Bank ownership      spad_bank: a_handover_idle, a_handover_once    slr_spad_frame_chk: a_handover_idle,
-(3, 4.4, 7.4)       (no handover while a bank is under readout,    a_event_not_readout.
-                    one handover for each histogram opened),       slr_spad_hist_chk: a_event_bank_not_read,
-                    a_event_not_owned, a_write_not_owned (no       a_readout_no_update, a_init_no_event.
-                    event read and no update written in a bank     slr_spad_read_chk: a_read_bank,
-                    from its handover to its freed pulse),         a_clear_bank. tb_spad_bank_chk: all
+Bank handover and   spad_bank: a_handover_idle, a_handover_once    slr_spad_frame_chk: a_handover_idle,
+ownership           (no handover while a bank is under readout,    a_event_not_readout,
+(3, 4.1, 4.3, 4.4,  one handover for each histogram opened),       a_descriptor_shots,
+7.4)                a_handover_due, a_handover_bank (a closed      a_handover_after_drain.
+                    histogram handed over in the first cycle in    slr_spad_hist_chk: a_event_bank_not_read,
+                    which it has drained and no bank is under      a_readout_no_update, a_init_no_event.
+                    readout, in the order of closing),             slr_spad_read_chk: a_read_bank,
+                    a_event_not_owned, a_write_not_owned (no       a_clear_bank. tb_spad_bank_chk: all.
+                    event read and no update written in a bank     tb_spad_event_chk: a_handover_drained.
+                    from its handover to its freed pulse),         tb_spad_order_chk: a_packets_in_order
                     a_event_not_clearing, a_write_not_clearing
                     (none during the clear after reset),
-                    a_handover_cleared, a_handover_settings.
-                    spad_read: a_read_owned, a_clear_owned (reads
-                    and clears only in the bank under readout),
+                    a_handover_first, a_handover_shots (the
+                    number of the opening shot start, and the
+                    true shot count, short exactly when below
+                    SHOTS), a_handover_cleared,
+                    a_handover_settings. spad_read:
+                    a_read_owned, a_clear_owned (reads and
+                    clears only in the bank under readout),
                     a_done_busy, a_init_held, a_init_clear
 Output flow control spad_read: a_credit_rule, a_credit_only_item   slr_spad_read_chk: a_credit_range,
 (6.1, 8)            (an item takes a credit exactly when it is a   a_credit_taken, a_credit_returned,
@@ -614,6 +622,12 @@ Settings commit     spad_regs: a_staged, a_commit_error,           slr_spad_regs
                     the settings offered to the frame unit keep
                     the rules.
 =================== ============================================== ==========================================
+
+The bank property holds the proofs that the SPAD architecture review asked
+for its findings SR-1 (no histogram left waiting: the handover never waits
+for a later shot start) and SR-2 (exclusive ownership of the bank under
+readout). The counts that reach a bank are compared with the model in the
+testbench, not proved.
 
 The sequence number and the counters are checked against their own values
 in the cycle before, and the induction starts from any state, with these
@@ -670,6 +684,12 @@ Both errors of a cycle counted as one                   spad_framing a_framing_c
 Handover while a bank is under readout                  spad_bank    a_handover_idle
 Bank returned to closed instead of free after readout   spad_bank    h_opened
 Shots accepted during the clear after reset             spad_bank    h_cleared
+Shot count not stepped at the closing shot end          spad_bank    h_closed_shots
+SHORT left clear on a close by ENABLE at a shot end     spad_bank    h_closed_shots
+First shot number one above the opening start's         spad_bank    h_first
+Handover only in the cycle of a shot start (SR-1)       spad_bank    a_handover_due
+Implicit end drained from the start's port cycle        spad_bank    h_passed
+Newest closed histogram handed over first               spad_bank    h_older
 Guard words take credits                                spad_read    a_credit_rule
 Words issued without a credit                           spad_read    a_credit_range, h_credit_sum
 One credit more than ``OUT_QUEUE_DEPTH`` after reset    spad_read    a_credit_range, h_credit_sum (base

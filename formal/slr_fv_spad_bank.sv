@@ -147,8 +147,11 @@ module slr_fv_spad_bank
   // Histograms opened and not yet handed over
   // --------------------------------------------------------------------------
 
-  logic [BANKS-1:0] opened_q;
-  logic [BANKS-1:0] open_bank;
+  // The number that the opening shot start takes is SEQ_NEXT in the cycle of
+  // the frame unit's decision
+  logic [BANKS-1:0]            opened_q;
+  logic [BANKS-1:0]            open_bank;
+  logic [BANKS-1:0][SEQ_W-1:0] first_seq_q;
 
   assign open_bank = u_frame.ctrl_bin_clear_s1;
 
@@ -162,7 +165,111 @@ module slr_fv_spad_bank
         opened_q[bank] <= 1'b0;
       end
     end
+
+    always_ff @(posedge clk) begin
+      if (open_bank[bank]) begin
+        first_seq_q[bank] <= frame_regs_status.seq_next;
+      end
+    end
   end
+
+  // --------------------------------------------------------------------------
+  // Drain of each closed histogram, from the ports
+  // --------------------------------------------------------------------------
+
+  // Shot open at the ports. A start without an end that meets an open shot
+  // ends it in the port cycle before, so that histogram's closing shot end
+  // lies one cycle earlier.
+  logic port_open_q;
+  logic port_open_qq;
+  logic implicit_end;
+  logic implicit_end_q;
+  logic implicit_end_qq;
+
+  assign implicit_end = tdc_shot_start && !tdc_shot_end && port_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_open_q     <= 1'b0;
+      port_open_qq    <= 1'b0;
+      implicit_end_q  <= 1'b0;
+      implicit_end_qq <= 1'b0;
+    end else begin
+      if (tdc_shot_start) begin
+        port_open_q <= regs_frame_enable;
+      end else if (tdc_shot_end) begin
+        port_open_q <= 1'b0;
+      end
+      port_open_qq    <= port_open_q;
+      implicit_end_q  <= implicit_end;
+      implicit_end_qq <= implicit_end_q;
+    end
+  end
+
+  // Cycles passed since the port cycle of each closed histogram's closing
+  // shot end, or of the cycle that closed it with no shot open, counted up
+  // to DRAIN_CYCLES. A bank is seen closed two cycles after that port cycle,
+  // or three after an implicit end.
+  localparam logic [DRAIN_W-1:0] SEEN_AFTER_END = DRAIN_W'(2);
+
+  logic [BANKS-1:0]              closed_last_q;
+  logic [BANKS-1:0]              closed_now;
+  logic [BANKS-1:0][DRAIN_W-1:0] passed;
+  logic [BANKS-1:0][DRAIN_W-1:0] passed_q;
+  logic [BANKS-1:0]              due;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_passed
+    assign closed_now[bank] = u_frame.ctrl_frame_bank_closed[bank] && !closed_last_q[bank];
+    assign passed[bank] = closed_now[bank] ? SEEN_AFTER_END + DRAIN_W'(implicit_end_qq)
+                                           : passed_q[bank];
+    assign due[bank] = u_frame.ctrl_frame_bank_closed[bank]
+        && passed[bank] >= DRAIN_W'(DRAIN_CYCLES);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        closed_last_q[bank] <= 1'b0;
+        passed_q[bank]      <= '0;
+      end else begin
+        closed_last_q[bank] <= u_frame.ctrl_frame_bank_closed[bank];
+        if (passed[bank] < DRAIN_W'(DRAIN_CYCLES)) begin
+          passed_q[bank] <= passed[bank] + 1'b1;
+        end else begin
+          passed_q[bank] <= passed[bank];
+        end
+      end
+    end
+  end
+
+  // The bank that closed first, while both are closed
+  logic older;
+  logic older_q;
+
+  always_comb begin
+    if (closed_now[0]) begin
+      older = u_frame.ctrl_frame_bank_closed[1];
+    end else if (closed_now[1]) begin
+      older = !u_frame.ctrl_frame_bank_closed[0];
+    end else begin
+      older = older_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      older_q <= 1'b0;
+    end else begin
+      older_q <= older;
+    end
+  end
+
+  // The histogram that is due: the first closed, drained, with no bank under
+  // readout
+  logic due_bank;
+  logic due_any;
+
+  assign due_bank = (u_frame.ctrl_frame_bank_closed[0] && u_frame.ctrl_frame_bank_closed[1])
+      ? older : u_frame.ctrl_frame_bank_closed[1];
+  assign due_any = due[due_bank] && !busy_q;
 
   // --------------------------------------------------------------------------
   // Events in flight
@@ -172,7 +279,9 @@ module slr_fv_spad_bank
   logic [  BANKS-1:0] bank_closed;
   logic [  BANKS-1:0] bank_readout;
   logic [DRAIN_W-1:0] drain        [BANKS];
+  logic               shot_open;
 
+  assign shot_open    = u_frame.u_ctrl.shot_open_q;
   assign bank_accum   = u_frame.ctrl_frame_bank_accum;
   assign bank_closed  = u_frame.ctrl_frame_bank_closed;
   assign bank_readout = u_frame.ctrl_frame_bank_readout;
@@ -222,21 +331,69 @@ module slr_fv_spad_bank
       a_handover_cleared : assert (!frame_read_desc_valid || read_frame_init_done);
       a_handover_settings : assert (!frame_read_desc_valid || cfg_legal(frame_read_desc.cfg));
 
-      // Helpers: one histogram open, and an accepted shot belongs to it
+      // A closed histogram is handed over in the first cycle in which it has
+      // drained and no bank is under readout, in the order of closing
+      a_handover_due : assert (frame_read_desc_valid == due_any);
+      a_handover_bank : assert (!frame_read_desc_valid || frame_read_desc.bank == due_bank);
+
+      // Helpers: drain and order against the frame unit
+      h_port_open : assert (shot_open == port_open_qq);
+      h_older : assert (!(&bank_closed) || older == u_frame.u_ctrl.older_q);
+
+      // A handed histogram carries the number of its first shot and its true
+      // shot count, short exactly when that is below SHOTS
+      a_handover_first :
+      assert (!frame_read_desc_valid
+              || frame_read_desc.seq_first == first_seq_q[frame_read_desc.bank]);
+      a_handover_shots :
+      assert (!frame_read_desc_valid || (frame_read_desc.shots != '0
+                                         && frame_read_desc.shots <= frame_read_desc.cfg.shots
+                                         && frame_read_desc.short_hist
+                                            == (frame_read_desc.shots != frame_read_desc.cfg.shots)));
+
+      // Helpers: one histogram open, an accepted shot belongs to it, and a
+      // dropped one is open only while no histogram is
       h_one_accum : assert (!(&bank_accum));
-      h_accepted_open :
-      assert (!u_frame.u_ctrl.shot_accepted_q || (u_frame.u_ctrl.shot_open_q && |bank_accum));
+      h_accepted_open : assert (!u_frame.u_ctrl.shot_accepted_q || (shot_open && |bank_accum));
+      h_dropped_alone : assert (!shot_open || u_frame.u_ctrl.shot_accepted_q || !(|bank_accum));
     end
   end
 
-  // Helpers: bank states against the interface
+  // Helpers: bank states against the interface, and the record of each
+  // histogram
+  logic      [  BANKS-1:0][SHOTS_W-1:0] slot_shots;
+  logic      [  BANKS-1:0]              slot_short;
+  logic      [  BANKS-1:0][  SEQ_W-1:0] slot_first;
+  spad_cfg_t [  BANKS-1:0]              slot_cfg;
+  logic      [SHOTS_W-1:0]              shots_left;
+
+  assign shots_left = u_frame.u_ctrl.shots_left_q;
+
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_check
+    assign slot_shots[bank] = u_frame.u_ctrl.slot_q[bank].shots;
+    assign slot_short[bank] = u_frame.u_ctrl.slot_q[bank].short_hist;
+    assign slot_first[bank] = u_frame.u_ctrl.slot_q[bank].seq_first;
+    assign slot_cfg[bank]   = u_frame.u_ctrl.slot_q[bank].cfg;
+
     always_ff @(posedge clk) begin
       if (started && rst_n) begin
         h_readout : assert (bank_readout[bank] == (busy_q && busy_bank_q == 1'(bank)));
         h_opened : assert (opened_q[bank] == (bank_accum[bank] || bank_closed[bank]));
         h_cleared : assert (!opened_q[bank] || init_done_q);
-        h_settings : assert (!opened_q[bank] || cfg_legal(u_frame.u_ctrl.slot_q[bank].cfg));
+        h_settings : assert (!opened_q[bank] || cfg_legal(slot_cfg[bank]));
+        h_first : assert (!opened_q[bank] || slot_first[bank] == first_seq_q[bank]);
+        h_passed : assert (!bank_closed[bank] || passed[bank] == drain[bank]);
+
+        // An open histogram has fewer than SHOTS shots, the rest still to
+        // come, and one at least once its first shot has ended
+        h_accum_shots :
+        assert (!bank_accum[bank] || (!slot_short[bank] && slot_shots[bank] < slot_cfg[bank].shots
+            && int'(slot_shots[bank]) + int'(shots_left) + 1 == int'(slot_cfg[bank].shots)
+            && (shot_open || slot_shots[bank] != '0)));
+        h_closed_shots :
+        assert (!bank_closed[bank] || (slot_shots[bank] != '0
+            && slot_shots[bank] <= slot_cfg[bank].shots
+            && slot_short[bank] == (slot_shots[bank] != slot_cfg[bank].shots)));
       end
     end
   end

@@ -1,8 +1,8 @@
 # ==============================================================================
-# spad_bank.sby : proof of SPAD bank ownership
+# spad_bank.sby : proof of SPAD bank handover and ownership
 # ==============================================================================
 
-# Bank ownership at the frame and histogram units: no handover while a bank is under readout, each histogram handed over once, and no event read or written in a bank from its handover to its release
+# Bank handover and ownership at the frame and histogram units: a closed histogram handed over in the first cycle in which it has drained and no bank is under readout, in the order of closing, once, with its first shot number and true shot count; no event read or written in a bank from its handover to its release or during the clear after reset
 [options]
 mode prove
 depth 4
