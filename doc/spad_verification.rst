@@ -447,7 +447,7 @@ Pile-up recovery                   Within 3% and 0.1 bin (SR-5)                 
 Mutants                            Each of the 30 drawn faults caught by its     ``make mutants``
                                    test, at most two waived on an equivalence
                                    proof
-Formal proofs                      Every job proved, the seven of section 7      ``make formal``
+Formal proofs                      Every job proved, the eight of section 7      ``make formal``
                                    among them, each within 3 minutes on one
                                    core
 ================================== ============================================= ========================
@@ -490,9 +490,9 @@ seed only, in Verilator                                           1,179), branch
                                                                   cover point of section 3.2 hit
 Checkers against broken inputs (section 3.1)                      25 broken inputs caught, the run without one
                                                                   passed
-``make formal`` with JOBS=2, the four jobs of the waveform        11 passed, 0 failed; the times of section 7
-processor and the seven of section 7
-Proofs against broken RTL (section 7.3)                           25 broken copies caught
+``make formal`` with JOBS=2, the four jobs of the waveform        12 passed, 0 failed; the times of section 7
+processor and the eight of section 7
+Proofs against broken RTL (section 7.3)                           29 broken copies caught
 ================================================================= ==============================================
 
 The cover points of section 3.2 were hit as follows in that run:
@@ -545,16 +545,17 @@ The jobs are given in the following table, with the times of one run of
 Job          Units                 Property                        Engine       Depth Time
 ============ ===================== =============================== ============ ===== =====
 spad_seq     slr_spad_frame        Sequence numbers                smtbmc yices 3     1 s
-spad_framing slr_spad_frame        Framing errors                  smtbmc yices 3     1 s
-spad_bank    slr_spad_frame, both  Bank handover and ownership     smtbmc yices 4     4 s
+spad_framing slr_spad_frame        Framing errors                  smtbmc yices 3     2 s
+spad_bank    slr_spad_frame, both  Bank handover and ownership     smtbmc yices 4     7 s
              slr_spad_hist
+spad_hist    slr_spad_hist         Event counts                    smtbmc yices 8     4 s
 spad_read    slr_spad_read         Output flow control (readout    smtbmc yices 6     2 s
                                    credits), bank ownership
                                    (readout side)
-spad_pileup  slr_spad_pileup       Output flow control (item path) smtbmc yices 2     8 s
+spad_pileup  slr_spad_pileup       Output flow control (item path) smtbmc yices 2     7 s
 spad_pack    slr_spad_pack         Output flow control (output     smtbmc yices 4     2 s
                                    queue)
-spad_regs    slr_spad_regs         Counters, settings commit       smtbmc yices 3     4 s
+spad_regs    slr_spad_regs         Counters and settings           smtbmc yices 3     3 s
 ============ ===================== =============================== ============ ===== =====
 
 7.1 Properties
@@ -579,26 +580,32 @@ Framing errors      spad_framing: a_framing_count. Each port       None. The cas
                     while enabled, and one for events on beams of
                     the active settings with no shot open while
                     enabled.
-Bank handover and   spad_bank: a_handover_idle, a_handover_once    slr_spad_frame_chk: a_handover_idle,
-ownership           (no handover while a bank is under readout,    a_event_not_readout,
-(3, 4.1, 4.3, 4.4,  one handover for each histogram opened),       a_descriptor_shots,
-7.4)                a_handover_due, a_handover_bank (a closed      a_handover_after_drain.
-                    histogram handed over in the first cycle in    slr_spad_hist_chk: a_event_bank_not_read,
-                    which it has drained and no bank is under      a_readout_no_update, a_init_no_event.
-                    readout, in the order of closing),             slr_spad_read_chk: a_read_bank,
-                    a_event_not_owned, a_write_not_owned (no       a_clear_bank. tb_spad_bank_chk: all.
-                    event read and no update written in a bank     tb_spad_event_chk: a_handover_drained.
-                    from its handover to its freed pulse),         tb_spad_order_chk: a_packets_in_order
-                    a_event_not_clearing, a_write_not_clearing
-                    (none during the clear after reset),
-                    a_handover_first, a_handover_shots (the
-                    number of the opening shot start, and the
-                    true shot count, short exactly when below
-                    SHOTS), a_handover_cleared,
-                    a_handover_settings. spad_read:
-                    a_read_owned, a_clear_owned (reads and
-                    clears only in the bank under readout),
+Bank handover and   spad_bank: a_handover_due, a_handover_bank (a  slr_spad_frame_chk: a_handover_idle,
+ownership           closed histogram is handed over in the first   a_event_not_readout,
+(3, 4.1, 4.3, 4.4,  cycle in which it has drained and no bank is   a_descriptor_shots,
+7.4)                under readout, in the order of closing),       a_handover_after_drain.
+                    a_handover_idle, a_handover_once (no handover  slr_spad_hist_chk: a_event_bank_not_read,
+                    while a bank is under readout, one for each    a_readout_no_update, a_init_no_event.
+                    histogram opened), a_update_not_owned,         slr_spad_read_chk: a_read_bank,
+                    a_write_not_owned (no event from the bank read a_clear_bank. tb_spad_bank_chk: all.
+                    to the bank write in a bank from its handover  tb_spad_event_chk: a_handover_drained.
+                    to its freed pulse), a_update_not_clearing,    tb_spad_order_chk: a_packets_in_order
+                    a_write_not_clearing (none during the clear
+                    after reset), a_handover_first,
+                    a_handover_shots (the number of the opening
+                    shot start, and the true shot count, short
+                    exactly when below SHOTS),
+                    a_handover_cleared, a_handover_settings.
+                    spad_read: a_read_owned, a_clear_owned (reads
+                    and clears only in the bank under readout,
+                    none during the clear after reset),
                     a_done_busy, a_init_held, a_init_clear
+Event counts        spad_hist: a_bin_count. For any bin, once no   slr_spad_hist_chk: a_update_write,
+(4.2, 7.4)          update of its word is in flight, the bank      a_write_data. tb_spad_event_chk:
+                    holds every event stored in the bin since the  a_events_conserved
+                    last clear of its word, events on one word or
+                    bin in consecutive cycles included, stopping
+                    at 65,535.
 Output flow control spad_read: a_credit_rule, a_credit_only_item   slr_spad_read_chk: a_credit_range,
 (6.1, 8)            (an item takes a credit exactly when it is a   a_credit_taken, a_credit_returned,
                     header, the first of a pair of output words    a_credit_step. slr_spad_pileup_chk:
@@ -608,32 +615,32 @@ Output flow control spad_read: a_credit_rule, a_credit_only_item   slr_spad_read
                     later, in order). spad_pack: a_queue_room,     a_credit_bound, a_credit_returned_once
                     a_queue_bound, a_credit_per_beat,
                     a_credit_returned
-Counters (7.2)      spad_regs: a_counter_step, a_counter_stop, for None. The cases read the counters.
-                    each of the ten counters. A counter steps by
-                    the events of the cycle before and stops at
-                    2^32 − 1, and after ``CLEAR_COUNTERS`` it
-                    holds the events of the clearing cycle.
-Settings commit     spad_regs: a_staged, a_commit_error,           slr_spad_regs_chk: a_active_on_take,
-(7.3)               a_active, a_cfg_legal. The staged copy takes   a_take_gets_offered, a_staged_on_commit
-                    the whole software copy at a commit that
-                    keeps the rules and changes at no other time,
-                    a refused commit sets COMMIT_ERR, the active
-                    copy changes only when a histogram opens, and
-                    the settings offered to the frame unit keep
-                    the rules.
+Counters and        spad_regs: a_counter_step, a_counter_stop, for slr_spad_regs_chk: a_active_on_take,
+settings (7.2, 7.3) each of the ten counters (a counter steps by   a_take_gets_offered, a_staged_on_commit.
+                    the events of the cycle before and stops at    The counters have none, and the cases
+                    2^32 − 1, and after ``CLEAR_COUNTERS`` it      read them.
+                    holds the events of the clearing cycle).
+                    a_staged, a_commit_error, a_active,
+                    a_cfg_legal (the staged copy takes the whole
+                    software copy at a commit that keeps the
+                    rules and changes at no other time, a refused
+                    commit sets COMMIT_ERR, the active copy
+                    changes only when a histogram opens, and the
+                    settings offered to the frame unit keep the
+                    rules).
 =================== ============================================== ==========================================
 
-The bank property holds the proofs that the SPAD architecture review asked
-for its findings SR-1 (no histogram left waiting: the handover never waits
-for a later shot start) and SR-2 (exclusive ownership of the bank under
-readout). The counts that reach a bank are compared with the model in the
-testbench, not proved.
+The bank and event count properties hold the proofs that the SPAD
+architecture review asked for its findings SR-1 (no histogram left waiting:
+the handover never waits for a later shot start) and SR-2 (no count lost on
+word 0 at the handover, and exclusive ownership of the bank under readout).
 
-The sequence number and the counters are checked against their own values
-in the cycle before, and the induction starts from any state, with these
-registers free in it. The step from 2^32 − 1 to 0 of the sequence number and
-the stop of every counter at 2^32 − 1 are therefore proved, although no
-simulation reaches them.
+The sequence number, the counters and the bin counts are checked against
+their own values in an earlier cycle, and the induction starts from any
+state, with these registers free in it. The step from 2^32 − 1 to 0 of the
+sequence number, the stop of every counter at 2^32 − 1 and the stop of a
+bin at 65,535 are therefore proved, although no simulation reaches the first
+two.
 
 7.2 Assumptions
 ---------------
@@ -653,6 +660,12 @@ spad_bank  ``read_frame_done`` only while a bank is under     spad_read: a_done_
 spad_bank  ``read_frame_init_done`` stays high once high, and spad_read: a_init_held, a_init_clear
            ``read_hist_init_clear`` is its inverse
 spad_bank  ``regs_frame_cfg`` keeps the commit rules          spad_regs: a_cfg_legal
+spad_hist  No read or clear of the readout in a bank with an  spad_bank: a_update_not_owned;
+           event between its bank read and its bank write     spad_read: a_read_owned,
+                                                              a_clear_owned
+spad_hist  The clear after reset alone, with no event in      spad_bank: a_update_not_clearing;
+           flight and no read or clear of the readout         spad_read: a_read_owned,
+                                                              a_clear_owned
 spad_read  A handover only while no bank is under readout,    spad_bank: a_handover_idle,
            and after the clear after reset                    a_handover_cleared
 spad_read  The settings of a handed histogram keep the commit spad_bank: a_handover_settings
@@ -666,12 +679,12 @@ spad_pack  Items that take a credit, less the credits         spad_read: a_credi
 7.3 Proofs Against Broken RTL
 -----------------------------
 
-Each job was run on deliberately broken copies of its unit before it was
-relied on. These are deliberate test bugs, applied by a throw-away script to
-a copy of the RTL outside the repository and not committed. The broken
-copies and the assertions that failed are given in the following table.
-Every copy failed its job, in the induction step unless the table says
-otherwise, and the RTL as it is proves every job.
+Each job was run on deliberately broken copies of its unit. These are
+deliberate test bugs, applied by a throw-away script to a copy of the RTL
+outside the repository and not committed. The broken copies and the
+assertions that failed are given in the following table. Every copy failed
+its job, in the induction step unless the table gives a step of the base
+case (a trace from reset), and the RTL as it is proves every job.
 
 ======================================================= ============ ===================================
 Broken copy                                             Job          Assertions that failed
@@ -680,9 +693,9 @@ Sequence number held at 2^32 − 1 instead of wrapping    spad_seq     a_seq_ste
 Shot starts numbered while disabled                     spad_seq     a_seq_step
 Shot end with no shot open counted while disabled       spad_framing a_framing_count
 Both errors of a cycle counted as one                   spad_framing a_framing_count
-``DRAIN_CYCLES`` of 5                                   spad_bank    a_write_not_owned
-Handover while a bank is under readout                  spad_bank    a_handover_idle
-Bank returned to closed instead of free after readout   spad_bank    h_opened
+``DRAIN_CYCLES`` of 5                                   spad_bank    a_update_not_owned
+Handover while a bank is under readout                  spad_bank    a_handover_idle, a_handover_due
+Bank returned to closed instead of free after readout   spad_bank    h_opened, h_closed_shots
 Shots accepted during the clear after reset             spad_bank    h_cleared
 Shot count not stepped at the closing shot end          spad_bank    h_closed_shots
 SHORT left clear on a close by ENABLE at a shot end     spad_bank    h_closed_shots
@@ -690,10 +703,14 @@ First shot number one above the opening start's         spad_bank    h_first
 Handover only in the cycle of a shot start (SR-1)       spad_bank    a_handover_due
 Implicit end drained from the start's port cycle        spad_bank    h_passed
 Newest closed histogram handed over first               spad_bank    h_older
+No forwarding from the update written a cycle before    spad_hist    h_writing (base case, step 7)
+Counts wrap instead of stopping at 65,535               spad_hist    h_writing
+Forwarding on the word alone, not the bank (SR-2)       spad_hist    h_writing (base case, step 5)
+Older forwarded update preferred to the newer           spad_hist    h_writing (base case, step 7)
 Guard words take credits                                spad_read    a_credit_rule
 Words issued without a credit                           spad_read    a_credit_range, h_credit_sum
 One credit more than ``OUT_QUEUE_DEPTH`` after reset    spad_read    a_credit_range, h_credit_sum (base
-                                                                     case, second step)
+                                                                     case, step 2)
 Reads sent to the other bank                            spad_read    a_read_owned, h_read_cmd
 Guard words leave the correction                        spad_pileup  a_item_valid
 Credit returned for each beat pushed, not taken         spad_pack    a_credit_per_beat
@@ -712,19 +729,19 @@ caught, because that clear is written in the cycle before the freed pulse.
 To show that the assumptions leave the properties something to check, the
 same harnesses with cover statements were run in cover mode, outside the
 repository. Under each job's assumptions they reached a handover of each
-bank, an update written beside a readout, every credit in use (step 47), a
-full output queue, a guard word, a kept and a refused commit, and a framing
-count of 2.
+bank, an update written beside a readout, a bin counted to 3 with events in
+consecutive cycles, every credit in use (step 47), a full output queue, a
+guard word, a kept and a refused commit, and a framing count of 2.
 
 7.4 Limits
 ----------
 
-The proofs run on the reduced build only. They do not cover the values of
-the correction, the histogram counts, the beat contents or the register read
-path, which the testbench compares with the model. The helper invariants and
-some properties read internal signals of the units (pipeline stages, bank
-states, credit counts), and spad_framing takes the beam mask of the active
-settings from the frame unit. The interface specification does not say
-whether a shot end with no shot open counts as a framing error while
-``CTRL.ENABLE`` is 0 (sections 2.1 and 4.5). The RTL and the model do not
-count it, and spad_framing proves that reading.
+The proofs run on the reduced build only. They do not cover the binning of
+an event's code into its bin, the values of the correction, the beat
+contents or the register read path, which the testbench compares with the
+model. The helper invariants and some properties read internal signals of
+the units (pipeline stages, bank states, credit counts), and spad_framing
+takes the beam mask of the active settings from the frame unit. The
+interface specification does not say whether a shot end with no shot open
+counts as a framing error while ``CTRL.ENABLE`` is 0 (sections 2.1 and 4.5).
+The RTL and the model do not count it, and spad_framing proves that reading.

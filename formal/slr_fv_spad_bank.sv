@@ -41,6 +41,8 @@ module slr_fv_spad_bank
   // after the frame unit's shot decision
   localparam int unsigned STAGES = 5;
   localparam int unsigned FIRST_STAGE = 2;
+  // The stage of frame_hist_event, where the histogram unit reads the bank
+  localparam int unsigned UPDATE_STAGE = 2;
 
   logic started;
 
@@ -402,25 +404,26 @@ module slr_fv_spad_bank
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
       always_ff @(posedge clk) begin
         if (started && rst_n) begin
-          // No event enters or updates a bank owned by the readout
-          a_event_not_owned :
-          assert (!(frame_hist_event[beam].valid && frame_hist_event[beam].bank == 1'(bank))
-                  || !owned[bank]);
+          // No update writes a bank owned by the readout, nor one being
+          // cleared after reset
           a_write_not_owned : assert (!beam_write[beam][bank] || !owned[bank]);
-
-          // Nor while the banks are cleared after reset
-          a_event_not_clearing :
-          assert (!(frame_hist_event[beam].valid && frame_hist_event[beam].bank == 1'(bank))
-                  || !read_hist_init_clear);
           a_write_not_clearing : assert (!beam_write[beam][bank] || !read_hist_init_clear);
         end
       end
     end
 
-    // Helpers: events in flight
     for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage
       always_ff @(posedge clk) begin
         if (started && rst_n) begin
+          // Nor is any event of the histogram unit's pipeline, from its bank
+          // read to its bank write, in such a bank
+          if (stage >= UPDATE_STAGE) begin
+            a_update_not_owned :
+            assert (!beam_valid[beam][stage] || !owned[beam_bank[beam][stage]]);
+            a_update_not_clearing : assert (!beam_valid[beam][stage] || !read_hist_init_clear);
+          end
+
+          // Helpers: events in flight
           h_in_flight :
           assert (!beam_valid[beam][stage] || in_flight_ok(beam_bank[beam][stage], stage));
           h_in_flight_cleared : assert (!beam_valid[beam][stage] || init_done_q);
