@@ -448,8 +448,7 @@ Mutants                            Each of the 30 drawn faults caught by its    
                                    test, at most two waived on an equivalence
                                    proof
 Formal proofs                      Every job proved, the eight of section 7      ``make formal``
-                                   among them, each within 3 minutes on one
-                                   core
+                                   among them
 ================================== ============================================= ========================
 
 5.1 Mutants
