@@ -219,6 +219,8 @@ take no sequence number and count nothing, and events are ignored, except
 that a shot already open runs to its end with its events counted and
 histogrammed. A shot start that meets such an open shot still ends it in the
 previous cycle and counts a framing error (section 2.1), and opens no shot.
+A shot end that finds no shot open while ENABLE is 0 is ignored and counts
+no framing error.
 
 5 Pile-up Correction
 ====================
