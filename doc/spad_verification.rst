@@ -740,7 +740,4 @@ an event's code into its bin, the values of the correction, the beat
 contents or the register read path, which the testbench compares with the
 model. The helper invariants and some properties read internal signals of
 the units (pipeline stages, bank states, credit counts), and spad_framing
-takes the beam mask of the active settings from the frame unit. The
-interface specification does not say whether a shot end with no shot open
-counts as a framing error while ``CTRL.ENABLE`` is 0 (sections 2.1 and 4.5).
-The RTL and the model do not count it, and spad_framing proves that reading.
+takes the beam mask of the active settings from the frame unit.
