@@ -12,11 +12,13 @@ case. Several cases are measured as one set. The exit status is 0 on PASS, 1
 on FAIL and 2 when an input cannot be read.
 """
 
-import argparse
 import math
 import sys
-from dataclasses import dataclass, field
-from pathlib import Path
+from dataclasses import dataclass
+
+import records
+from records import (COUNT_BITS, FLAGS_BITS, RANGE_SCALE, SURF_RANGE_BITS, InputError, Source,
+                     error_figures, field, moments, printer)
 
 # Requirements, use case 2: at most 0.25 sample RMS at a peak SNR of 20 dB or more
 TARGET_RMS = 0.25
@@ -28,13 +30,6 @@ SNR_BANDS = (20.0, 23.0, 26.0, 30.0, 35.0, 40.0)
 # Truth flags whose records are also shown as a group
 GROUPS = ("CLEAR", "COASTAL", "TURBID", "NIR_OFF", "NIR_EMPTY", "SURF_CLIPPED", "GREEN_CLIPPED")
 
-RECORD_DIGITS = 64
-SEQ_BITS = (0, 32)
-FLAGS_BITS = (96, 16)
-COUNT_BITS = (126, 7)
-SURF_RANGE_BITS = (133, 24)
-RANGE_SCALE = 256.0
-
 FLAG_NAMES = [
     "NO_SURFACE", "SURF_NIR", "SURF_CLIPPED", "SURF_EDGE", "NO_BOTTOM",
     "BOT_EDGE", "SHALLOW", "T0_MISSING", "DEFERRED", "TRIG_SKEW",
@@ -44,30 +39,15 @@ NO_SURFACE = 1 << FLAG_NAMES.index("NO_SURFACE")
 SURF_NIR = 1 << FLAG_NAMES.index("SURF_NIR")
 
 
-class InputError(Exception):
-    pass
-
-
 # ------------------------------------------------------------------------------
 # Inputs
 # ------------------------------------------------------------------------------
-def field_of(value, bits):
-    low, width = bits
-    return value >> low & ((1 << width) - 1)
-
-
 def flag_text(flags):
-    names = [name for bit, name in enumerate(FLAG_NAMES) if flags >> bit & 1]
-    return "|".join(names) if names else "none"
+    return records.flag_text(flags, FLAG_NAMES)
 
 
 @dataclass
-class Record:
-    line: int
-    seq: int
-    flags: int
-    count: int
-    surf_range: float
+class Record(records.Record):
     value: int
 
     @property
@@ -75,36 +55,13 @@ class Record:
         return "nir" if self.flags & SURF_NIR else "green"
 
 
-def content(path):
-    try:
-        text = Path(path).read_text()
-    except OSError as error:
-        raise InputError(f"{path}: {error.strerror}") from None
-    for number, line in enumerate(text.splitlines(), start=1):
-        line = line.strip()
-        if line and not line.startswith("#"):
-            yield number, line.split()
+def record(line, seq, value):
+    return Record(line, seq, field(value, FLAGS_BITS), field(value, COUNT_BITS),
+                  field(value, SURF_RANGE_BITS) / RANGE_SCALE, value)
 
 
 def read_records(path):
-    records = {}
-    for number, words in content(path):
-        where = f"{path}:{number}"
-        if len(words) != 2 or not words[0].isdigit() or len(words[1]) != RECORD_DIGITS:
-            raise InputError(f"{where}: expected 'DUE RECORD' with {RECORD_DIGITS} hex digits")
-        try:
-            value = int(words[1], 16)
-        except ValueError:
-            raise InputError(f"{where}: record is not hex") from None
-        seq = field_of(value, SEQ_BITS)
-        if seq in records:
-            raise InputError(f"{where}: SEQ {seq} again (first on line {records[seq].line})")
-        records[seq] = Record(number, seq, field_of(value, FLAGS_BITS),
-                              field_of(value, COUNT_BITS),
-                              field_of(value, SURF_RANGE_BITS) / RANGE_SCALE, value)
-    if not records:
-        raise InputError(f"{path}: no record")
-    return records
+    return records.read_records(path, "DUE RECORD", record)
 
 
 @dataclass
@@ -120,38 +77,22 @@ class Truth:
         return set() if self.flags == "-" else set(self.flags.split("|"))
 
 
+def truth_line(where, words):
+    try:
+        seq = int(words[0])
+        surf_range = float(words[1])
+        snr = float(words[2])
+    except ValueError:
+        raise InputError(f"{where}: SEQ, SURF_RANGE or SURF_SNR_DB is not a number") from None
+    if not (math.isfinite(surf_range) and not math.isnan(snr)):
+        raise InputError(f"{where}: SURF_RANGE or SURF_SNR_DB is not finite")
+    if words[3] not in ("nir", "green"):
+        raise InputError(f"{where}: LANE must be nir or green")
+    return Truth(seq, surf_range, snr, words[3], words[6])
+
+
 def read_truth(path):
-    truth = {}
-    for number, words in content(path):
-        where = f"{path}:{number}"
-        if len(words) != 7:
-            raise InputError(f"{where}: expected SEQ SURF_RANGE SURF_SNR_DB LANE BOT_RANGE"
-                             f" BOT_SNR_DB FLAGS")
-        try:
-            seq = int(words[0])
-            surf_range = float(words[1])
-            snr = float(words[2])
-        except ValueError:
-            raise InputError(f"{where}: SEQ, SURF_RANGE or SURF_SNR_DB is not a number") from None
-        if not (math.isfinite(surf_range) and not math.isnan(snr)):
-            raise InputError(f"{where}: SURF_RANGE or SURF_SNR_DB is not finite")
-        if words[3] not in ("nir", "green"):
-            raise InputError(f"{where}: LANE must be nir or green")
-        if seq in truth:
-            raise InputError(f"{where}: SEQ {seq} again")
-        truth[seq] = Truth(seq, surf_range, snr, words[3], words[6])
-    if not truth:
-        raise InputError(f"{path}: no shot")
-    return truth
-
-
-@dataclass
-class Source:
-    """Records and truth of one case."""
-    case: str
-    seed: str
-    records: dict
-    truth: dict = field(default_factory=dict)
+    return records.read_truth(path, truth_line)
 
 
 def load(case, seed, records_path, truth_path):
@@ -163,11 +104,6 @@ def load(case, seed, records_path, truth_path):
 # ------------------------------------------------------------------------------
 def plural(count):
     return "" if count == 1 else "s"
-
-
-def moments(values):
-    mean = sum(values) / len(values)
-    return mean, math.sqrt(sum(v * v for v in values) / len(values))
 
 
 def band_of(snr):
@@ -242,8 +178,7 @@ def evaluate(sources, out):
             if counts:
                 shots.append(Shot(source, item, record, error))
 
-    def show(label, text):
-        print(f"  {label:<16} {text}", file=out)
+    show = printer(out)
 
     def figures(label, part):
         part_mean, part_rms = moments([s.error for s in part])
@@ -257,15 +192,8 @@ def evaluate(sources, out):
          f" {excluded} excluded below it")
     reasons = []
     if shots:
-        errors = [s.error for s in shots]
-        mean, rms = moments(errors)
-        worst = max(shots, key=lambda s: abs(s.error))
         show("measured", f"{len(shots)} counted shots with a surface")
-        show("mean", f"{mean:+.4f} samples")
-        show("std", f"{math.sqrt(max(0.0, rms * rms - mean * mean)):.4f} samples")
-        show("RMS", f"{rms:.4f} samples")
-        show("worst", f"{worst.error:+.4f} samples ({worst.source.case} seed {worst.source.seed}"
-             f" SEQ {worst.truth.seq})")
+        _, rms = error_figures(show, shots)
         if rms > TARGET_RMS:
             reasons.append(f"RMS {rms:.4f} above the target")
         for band in [band_of(low) for low in SNR_BANDS]:
@@ -301,27 +229,8 @@ def evaluate(sources, out):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("files", nargs="+", metavar="RECORDS TRUTH",
-                        help="record file (DUE RECORD per line) and truth.txt of its case")
-    args = parser.parse_args()
-    if len(args.files) % 2:
-        parser.error("give a truth file after every record file")
-
-    pairs = list(zip(args.files[0::2], args.files[1::2]))
-    print("accuracy: " + ", ".join(f"records {r}, truth {t}" for r, t in pairs))
-    try:
-        sources = [load(Path(t).parent.name, "-", r, t) for r, t in pairs]
-        reasons = evaluate(sources, sys.stdout)
-    except InputError as error:
-        print(f"  error: {error}")
-        print("FAIL (input not usable)")
-        return 2
-    if reasons:
-        print("FAIL: " + "; ".join(reasons))
-        return 1
-    print("PASS")
-    return 0
+    return records.main(__doc__.splitlines()[0], "accuracy", "DUE RECORD", load,
+                        lambda sources: evaluate(sources, sys.stdout))
 
 
 if __name__ == "__main__":

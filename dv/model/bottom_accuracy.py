@@ -20,11 +20,13 @@ more than 16 bins after the green lane. The counting rules are those of the
 verification plan, section 4.
 """
 
-import argparse
 import math
 import sys
 from dataclasses import dataclass
-from pathlib import Path
+
+import records
+from records import (COUNT_BITS, FLAGS_BITS, SURF_RANGE_BITS, WATER_PATH_BITS, InputError,
+                     Source, error_figures, field, moments, printer)
 
 # ------------------------------------------------------------------------------
 # Targets and readings
@@ -44,12 +46,6 @@ SHALLOW_TARGET = 1.0
 # A reported bottom within this many samples of the truth detects it
 DETECT_WINDOW = 3.0
 
-RECORD_DIGITS = 64
-SEQ_BITS = (0, 32)
-FLAGS_BITS = (96, 16)
-COUNT_BITS = (126, 7)
-SURF_RANGE_BITS = (133, 24)
-WATER_PATH_BITS = (179, 18)
 BOT_AMP_BITS = (197, 16)
 BOT_WIDTH_BITS = (213, 6)
 CONF_BITS = (219, 5)
@@ -68,30 +64,15 @@ GROUPS = ("CLEAR", "COASTAL", "TURBID", "SURF_CLIPPED", "GREEN_CLIPPED", "SHALLO
           "GATE_END")
 
 
-class InputError(Exception):
-    pass
-
-
 # ------------------------------------------------------------------------------
 # Inputs
 # ------------------------------------------------------------------------------
-def field(value, bits):
-    low, width = bits
-    return value >> low & ((1 << width) - 1)
-
-
 def flag_text(flags):
-    names = [name for bit, name in enumerate(FLAG_NAMES) if flags >> bit & 1]
-    return "|".join(names) if names else "none"
+    return records.flag_text(flags, FLAG_NAMES)
 
 
 @dataclass
-class Record:
-    line: int
-    seq: int
-    flags: int
-    count: int
-    surf_range: float
+class Record(records.Record):
     water_path: float
     amplitude: int
     width: int
@@ -115,38 +96,15 @@ class Record:
                 f" amp {self.amplitude}, width {self.width}, conf {self.conf}")
 
 
-def content(path):
-    try:
-        text = Path(path).read_text()
-    except OSError as error:
-        raise InputError(f"{path}: {error.strerror}") from None
-    for number, line in enumerate(text.splitlines(), start=1):
-        line = line.strip()
-        if line and not line.startswith("#"):
-            yield number, line.split()
+def record(line, seq, value):
+    return Record(line, seq, field(value, FLAGS_BITS), field(value, COUNT_BITS),
+                  field(value, SURF_RANGE_BITS) / SCALE, field(value, WATER_PATH_BITS) / SCALE,
+                  field(value, BOT_AMP_BITS), field(value, BOT_WIDTH_BITS),
+                  field(value, CONF_BITS), value)
 
 
 def read_records(path):
-    records = {}
-    for number, words in content(path):
-        where = f"{path}:{number}"
-        if len(words) != 2 or not words[0].isdigit() or len(words[1]) != RECORD_DIGITS:
-            raise InputError(f"{where}: expected 'CYCLE RECORD' with {RECORD_DIGITS} hex digits")
-        try:
-            value = int(words[1], 16)
-        except ValueError:
-            raise InputError(f"{where}: record is not hex") from None
-        seq = field(value, SEQ_BITS)
-        if seq in records:
-            raise InputError(f"{where}: SEQ {seq} again (first on line {records[seq].line})")
-        records[seq] = Record(number, seq, field(value, FLAGS_BITS), field(value, COUNT_BITS),
-                              field(value, SURF_RANGE_BITS) / SCALE,
-                              field(value, WATER_PATH_BITS) / SCALE,
-                              field(value, BOT_AMP_BITS), field(value, BOT_WIDTH_BITS),
-                              field(value, CONF_BITS), value)
-    if not records:
-        raise InputError(f"{path}: no record")
-    return records
+    return records.read_records(path, "CYCLE RECORD", record)
 
 
 @dataclass
@@ -201,45 +159,29 @@ def number(text, where, name):
     return value
 
 
+def truth_line(where, words):
+    if not words[0].isdigit():
+        raise InputError(f"{where}: SEQ is not a number")
+    seq = int(words[0])
+    surf_range = number(words[1], where, "SURF_RANGE")
+    number(words[2], where, "SURF_SNR_DB")
+    if words[3] not in ("nir", "green"):
+        raise InputError(f"{where}: LANE must be nir or green")
+    tokens = set() if words[6] == "-" else set(words[6].split("|"))
+    unknown = tokens - TOKENS
+    if unknown:
+        raise InputError(f"{where}: unknown flag {sorted(unknown)}")
+    if (words[4] == "-") != (words[5] == "-") or (words[4] == "-") != ("NO_BOTTOM" in tokens):
+        raise InputError(f"{where}: BOT_RANGE, BOT_SNR_DB and NO_BOTTOM disagree")
+    bot_range = snr = None
+    if words[4] != "-":
+        bot_range = number(words[4], where, "BOT_RANGE")
+        snr = number(words[5], where, "BOT_SNR_DB")
+    return Truth(seq, surf_range, words[3], bot_range, snr, tokens)
+
+
 def read_truth(path):
-    truth = {}
-    for line, words in content(path):
-        where = f"{path}:{line}"
-        if len(words) != 7:
-            raise InputError(f"{where}: expected SEQ SURF_RANGE SURF_SNR_DB LANE BOT_RANGE"
-                             f" BOT_SNR_DB FLAGS")
-        if not words[0].isdigit():
-            raise InputError(f"{where}: SEQ is not a number")
-        seq = int(words[0])
-        surf_range = number(words[1], where, "SURF_RANGE")
-        number(words[2], where, "SURF_SNR_DB")
-        if words[3] not in ("nir", "green"):
-            raise InputError(f"{where}: LANE must be nir or green")
-        tokens = set() if words[6] == "-" else set(words[6].split("|"))
-        unknown = tokens - TOKENS
-        if unknown:
-            raise InputError(f"{where}: unknown flag {sorted(unknown)}")
-        if (words[4] == "-") != (words[5] == "-") or (words[4] == "-") != ("NO_BOTTOM" in tokens):
-            raise InputError(f"{where}: BOT_RANGE, BOT_SNR_DB and NO_BOTTOM disagree")
-        bot_range = snr = None
-        if words[4] != "-":
-            bot_range = number(words[4], where, "BOT_RANGE")
-            snr = number(words[5], where, "BOT_SNR_DB")
-        if seq in truth:
-            raise InputError(f"{where}: SEQ {seq} again")
-        truth[seq] = Truth(seq, surf_range, words[3], bot_range, snr, tokens)
-    if not truth:
-        raise InputError(f"{path}: no shot")
-    return truth
-
-
-@dataclass
-class Source:
-    """Records and truth of one case."""
-    case: str
-    seed: str
-    records: dict
-    truth: dict
+    return records.read_truth(path, truth_line)
 
 
 def load(case, seed, records_path, truth_path):
@@ -251,11 +193,6 @@ def load(case, seed, records_path, truth_path):
 # ------------------------------------------------------------------------------
 def percent(part, whole):
     return f"{part}/{whole} ({100.0 * part / whole:.1f}%)" if whole else "0/0"
-
-
-def moments(values):
-    mean = sum(values) / len(values)
-    return mean, math.sqrt(sum(v * v for v in values) / len(values))
 
 
 @dataclass
@@ -338,9 +275,7 @@ def evaluate(sources, out):
         outcomes += [judge(source, source.truth[seq], source.records[seq])
                      for seq in sorted(source.truth)]
     results = {}
-
-    def show(label, text):
-        print(f"  {label:<16} {text}", file=out)
+    show = printer(out)
 
     sums = sum(o.truth.sum for o in outcomes)
     bottoms = sum(o.truth.bot_range is not None for o in outcomes)
@@ -414,15 +349,8 @@ def evaluate(sources, out):
     # Range error
     measured = [o for o in outcomes if o.measured]
     if measured:
-        errors = [o.error for o in measured]
-        mean, rms = moments(errors)
-        worst = max(measured, key=lambda o: abs(o.error))
         show("measured", f"{len(measured)} detected unflagged bottoms at >= {MIN_SNR_DB:g} dB")
-        show("mean", f"{mean:+.4f} samples")
-        show("std", f"{math.sqrt(max(0.0, rms * rms - mean * mean)):.4f} samples")
-        show("RMS", f"{rms:.4f} samples, target <= {TARGET_RMS} (use case 2)")
-        show("worst", f"{worst.error:+.4f} samples ({worst.source.case} seed {worst.source.seed}"
-             f" SEQ {worst.truth.seq})")
+        _, rms = error_figures(show, measured, f", target <= {TARGET_RMS} (use case 2)")
         for label, test in (("single", lambda o: not o.truth.sum),
                             ("sums", lambda o: o.truth.sum),
                             *((token.lower(), lambda o, t=token: t in o.truth.tokens)
@@ -475,28 +403,10 @@ def evaluate(sources, out):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("files", nargs="+", metavar="RECORDS TRUTH",
-                        help="record file (CYCLE RECORD per line) and truth.txt of its case")
-    args = parser.parse_args()
-    if len(args.files) % 2:
-        parser.error("give a truth file after every record file")
-
-    pairs = list(zip(args.files[0::2], args.files[1::2]))
-    print("bottom accuracy: " + ", ".join(f"records {r}, truth {t}" for r, t in pairs))
-    try:
-        sources = [load(Path(t).parent.name, "-", r, t) for r, t in pairs]
-        results = evaluate(sources, sys.stdout)
-    except InputError as error:
-        print(f"  error: {error}")
-        print("FAIL (input not usable)")
-        return 2
-    reasons = [reason for reason in results.values() if reason]
-    if reasons:
-        print("FAIL: " + "; ".join(reasons))
-        return 1
-    print("PASS")
-    return 0
+    def reasons_of(sources):
+        return [reason for reason in evaluate(sources, sys.stdout).values() if reason]
+    return records.main(__doc__.splitlines()[0], "bottom accuracy", "CYCLE RECORD", load,
+                        reasons_of)
 
 
 if __name__ == "__main__":

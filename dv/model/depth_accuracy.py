@@ -27,6 +27,9 @@ from pathlib import Path
 
 import numpy as np
 
+from records import (FLAGS_BITS, RECORD_DIGITS, SEQ_BITS, WATER_PATH_BITS, InputError, content,
+                     field)
+
 # Requirements, use case 3: within 2 mm of float64
 LIMIT_MM = 2.0
 
@@ -39,38 +42,14 @@ LIGHT_SPEED_MM = 299_792_458.0e3
 SAMPLE_MM = LIGHT_SPEED_MM / (2.0 * SAMPLE_RATE)
 PATH_SCALE = 256.0
 
-RECORD_DIGITS = 64
-SEQ_BITS = (0, 32)
-FLAGS_BITS = (96, 16)
-WATER_PATH_BITS = (179, 18)
 DEPTH_BITS = (224, 16)
 HORIZ_BITS = (240, 16)
 NO_BOTTOM = 1 << 4
 SHALLOW = 1 << 6
 
 
-class InputError(Exception):
-    pass
-
-
-def field(value, bits):
-    low, width = bits
-    return value >> low & ((1 << width) - 1)
-
-
 def signed16(value):
     return value - (1 << 16) if value & 0x8000 else value
-
-
-def content(path):
-    try:
-        text = Path(path).read_text()
-    except OSError as error:
-        raise InputError(f"{path}: {error.strerror}") from None
-    for number, line in enumerate(text.splitlines(), start=1):
-        line = line.strip()
-        if line and not line.startswith("#"):
-            yield number, line.split()
 
 
 @dataclass
