@@ -18,8 +18,10 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import bottom  # noqa: E402
+import directed  # noqa: E402
 import ranging  # noqa: E402
 from bottom import BottomSettings, LaneSurface  # noqa: E402
+from directed import lane  # noqa: E402
 
 NONE = LaneSurface(False)
 
@@ -27,13 +29,6 @@ NONE = LaneSurface(False)
 # ------------------------------------------------------------------------------
 # Helpers
 # ------------------------------------------------------------------------------
-def lane(gate, values):
-    y = np.zeros(gate, dtype=np.int64)
-    for index, value in values.items():
-        y[index] = value
-    return y
-
-
 def flat_gain(gate):
     return np.full(gate, 4096, dtype=np.int64)
 
@@ -363,14 +358,19 @@ def test_decay_interpolation():
 # ------------------------------------------------------------------------------
 # Gate end, limits and confidence
 # ------------------------------------------------------------------------------
-def test_gate_end():
-    gate = 64
-    green = LaneSurface(True, start=2, peak=4, position=1024)
-    settings = BottomSettings(blank=4, factor=FACTOR, window=4)
+def end_search(green, blank, gate=64):
+    """Search of a gate whose green surface of 1,000 peaks at green.peak, with
+    the bins given to the returned function added."""
+    settings = BottomSettings(blank=blank, factor=FACTOR, window=4)
 
     def run(values):
-        y = lane(gate, {4: 1000, **values})
+        y = lane(gate, {green.peak: 1000, **values})
         return bottom.search(y, flat_gain(gate), NOISE, settings, zero_decay(), green, NONE)
+    return run
+
+
+def test_gate_end():
+    run = end_search(LaneSurface(True, start=2, peak=4, position=1024), blank=4)
 
     # Open at 61 and still above at 63: closes at the last bin, m = 63, no fit,
     # BOT_EDGE. pos = 16128, water_path = 15104.
@@ -410,13 +410,7 @@ def test_gate_start():
     # s = 0, blank 0: candidates open from bin 1. The fit at m reads y(m - 1),
     # filtered from input bins m - 12 on, so m <= 11 is flagged BOT_EDGE and
     # m = 12 is the first bin clear of it. Single bins of 200 have no fraction.
-    gate = 64
-    green = LaneSurface(True, start=0, peak=0, position=0)
-    settings = BottomSettings(blank=0, factor=FACTOR, window=4)
-
-    def run(values):
-        y = lane(gate, {0: 1000, **values})
-        return bottom.search(y, flat_gain(gate), NOISE, settings, zero_decay(), green, NONE)
+    run = end_search(LaneSurface(True, start=0, peak=0, position=0), blank=0)
 
     for peak, edge in ((1, True), (11, True), (12, False), (13, False)):
         result = run({peak: 200})
@@ -609,6 +603,24 @@ def beat(tag, sine):
     return (sine & 0xFFFF) << 16 | tag & 0xFFFF | 0xDEAD_BEEF << 32
 
 
+def drive(nav, stream, cycles, match=None):
+    """Beats of stream offered to nav in cycles, and the match of a sequence
+    number where match gives (cycle, seq). Returns the matches by cycle and
+    the cycles of the beats taken."""
+    matches = {}
+    taken_cycles = []
+    for cycle in cycles:
+        tvalid, data = stream.offer(cycle)
+        match_seq = match[1] if match is not None and cycle == match[0] else None
+        taken, found = nav.step(tvalid, data, match_seq=match_seq)
+        if taken:
+            stream.accept(cycle)
+            taken_cycles.append(cycle)
+        if found:
+            matches[cycle] = found
+    return matches, taken_cycles
+
+
 def test_nav_match():
     nav = ranging.NavMatcher()
     for tag, sine in ((5, 100), (6, 200), (7, 300)):
@@ -654,52 +666,29 @@ def test_nav_timing():
     # Gate ends in E = 100, match in 102. A beat taken in 101 counts.
     nav = ranging.NavMatcher()
     stream = ranging.NavStream([(101, beat(3, 77))])
-    results = {}
-    for cycle in range(95, 106):
-        tvalid, data = stream.offer(cycle)
-        taken, match = nav.step(tvalid, data, match_seq=3 if cycle == 102 else None)
-        if taken:
-            stream.accept(cycle)
-        if match:
-            results[cycle] = match
+    results, _ = drive(nav, stream, range(95, 106), (102, 3))
     assert stream.taken == [(101, 101, beat(3, 77))]
     assert not results[102].stale and results[102].sine == 77
 
     # A beat offered in E + 2 comes too late: the shot is stale, the beat stays.
     nav = ranging.NavMatcher()
     stream = ranging.NavStream([(102, beat(3, 77))])
-    for cycle in range(95, 106):
-        tvalid, data = stream.offer(cycle)
-        taken, match = nav.step(tvalid, data, match_seq=3 if cycle == 102 else None)
-        if taken:
-            stream.accept(cycle)
-        if match:
-            results[cycle] = match
+    results, _ = drive(nav, stream, range(95, 106), (102, 3))
     assert results[102].stale and results[102].sine == 0
     assert [b & 0xFFFF for b in nav.fifo] == [3]
 
     # One beat a cycle: three beats offered in cycle 0 are taken in 0, 1 and 2.
     nav = ranging.NavMatcher()
     stream = ranging.NavStream([(0, beat(1, 1)), (0, beat(2, 2)), (0, beat(3, 3))])
-    for cycle in range(5):
-        tvalid, data = stream.offer(cycle)
-        taken, _ = nav.step(tvalid, data)
-        if taken:
-            stream.accept(cycle)
+    drive(nav, stream, range(5))
     assert [entry[1] for entry in stream.taken] == [0, 1, 2]
 
 
 def test_nav_full_and_flush():
     nav = ranging.NavMatcher()
     stream = ranging.NavStream([(0, beat(tag, tag)) for tag in range(20)])
-    taken_cycles = []
-    for cycle in range(20):
-        tvalid, data = stream.offer(cycle)
-        # Shot 0 is matched in cycle 17, which frees one place.
-        taken, _ = nav.step(tvalid, data, match_seq=0 if cycle == 17 else None)
-        if taken:
-            stream.accept(cycle)
-            taken_cycles.append(cycle)
+    # Shot 0 is matched in cycle 17, which frees one place.
+    _, taken_cycles = drive(nav, stream, range(20), (17, 0))
     # 16 beats in 0..15; full in 16 and 17 (room before the pop), taken again in 18.
     assert taken_cycles == list(range(16)) + [18]
     assert len(nav.fifo) == 16 and not nav.tready
@@ -780,26 +769,7 @@ KNOWN_ISSUES = {}
 
 
 def main():
-    tests = [(name, item) for name, item in globals().items()
-             if name.startswith("test_") and callable(item)]
-    failed = []
-    for name, item in tests:
-        try:
-            item()
-        except AssertionError as error:
-            known = KNOWN_ISSUES.get(name)
-            status = f"known issue ({known})" if known else "FAIL"
-            print(f"{name}: {status}: {error}")
-            if not known:
-                failed.append(name)
-            continue
-        if name in KNOWN_ISSUES:
-            print(f"{name}: pass, but listed as a known issue")
-            failed.append(name)
-        else:
-            print(f"{name}: pass")
-    print(f"{len(tests)} tests, {len(failed)} unexpected results")
-    return 1 if failed else 0
+    return directed.run_tests(globals(), KNOWN_ISSUES)
 
 
 if __name__ == "__main__":

@@ -16,6 +16,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import directed  # noqa: E402
 import dsp  # noqa: E402
 import regs  # noqa: E402
 from dsp import GREEN_FIT, NIR_FIT  # noqa: E402
@@ -24,10 +25,7 @@ GATE = 64
 
 
 def lane(values, gate=GATE):
-    y = np.zeros(gate, dtype=np.int64)
-    for index, value in values.items():
-        y[index] = value
-    return y
+    return directed.lane(gate, values)
 
 
 # ------------------------------------------------------------------------------
@@ -145,19 +143,7 @@ def test_surface_edge_flag():
 
 
 def main():
-    tests = [(name, item) for name, item in globals().items()
-             if name.startswith("test_") and callable(item)]
-    failed = []
-    for name, item in tests:
-        try:
-            item()
-        except AssertionError as error:
-            print(f"{name}: FAIL: {error}")
-            failed.append(name)
-            continue
-        print(f"{name}: pass")
-    print(f"{len(tests)} tests, {len(failed)} unexpected results")
-    return 1 if failed else 0
+    return directed.run_tests(globals())
 
 
 if __name__ == "__main__":
