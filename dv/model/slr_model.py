@@ -238,6 +238,58 @@ def pack_record(fields):
 
 
 # ------------------------------------------------------------------------------
+# Table banks
+# ------------------------------------------------------------------------------
+class TableBanks:
+    """Both banks of the gain or the decay table. The register port writes
+    and reads the inactive bank, and the second commit step swaps the banks
+    when a write is pending. The contents survive a reset."""
+
+    def __init__(self, name):
+        self.name = name
+        self.entries = np.zeros((2, regs.TABLE_ENTRIES), dtype=np.int64)
+        self.known = np.zeros((2, regs.TABLE_ENTRIES), dtype=bool)
+        self.clear()
+
+    def clear(self):
+        self.bank = 0
+        self.pending = False
+
+    def read(self, word):
+        """Data and compare mask of a word of the inactive bank, unwritten
+        entries masked."""
+        bank = self.bank ^ 1
+        entries = self.entries[bank, 2 * word:2 * word + 2]
+        known = self.known[bank, 2 * word:2 * word + 2]
+        data = int(entries[0]) | int(entries[1]) << 16
+        mask = (0xFFFF if known[0] else 0) | (0xFFFF0000 if known[1] else 0)
+        return data & mask, mask
+
+    def write(self, word, data):
+        bank = self.bank ^ 1
+        self.entries[bank, 2 * word] = data & 0xFFFF
+        self.entries[bank, 2 * word + 1] = data >> 16 & 0xFFFF
+        self.known[bank, 2 * word:2 * word + 2] = True
+        self.pending = True
+
+    def swap(self):
+        """Swaps the banks when a write is pending. Returns whether it did."""
+        if not self.pending:
+            return False
+        self.bank ^= 1
+        self.pending = False
+        return True
+
+    def require_written(self, used, seq):
+        if not self.known[self.bank, used].all():
+            raise ModelError(f"shot seq={seq} reads {self.name}-table entries never written"
+                             f" (bank {self.bank})")
+
+    def active(self):
+        return self.entries[self.bank].copy()
+
+
+# ------------------------------------------------------------------------------
 # Model
 # ------------------------------------------------------------------------------
 class Model:
@@ -266,10 +318,7 @@ class Model:
         for first, last in case.stalls:
             self.tready[first:last + 1] = False
 
-        self.gain_banks = np.zeros((2, regs.TABLE_ENTRIES), dtype=np.int64)
-        self.gain_known = np.zeros((2, regs.TABLE_ENTRIES), dtype=bool)
-        self.decay_banks = np.zeros((2, regs.TABLE_ENTRIES), dtype=np.int64)
-        self.decay_known = np.zeros((2, regs.TABLE_ENTRIES), dtype=bool)
+        self.tables = {"gain": TableBanks("gain"), "decay": TableBanks("decay")}
         self.nav_stream = ranging.NavStream(case.nav)
 
         self.records = []
@@ -298,10 +347,8 @@ class Model:
         self.commit_pending = False
         self.commit_busy = False
         self.commit_error = False
-        self.gain_bank = 0
-        self.gain_pending = False
-        self.decay_bank = 0
-        self.decay_pending = False
+        for table in self.tables.values():
+            table.clear()
         self.nav = ranging.NavMatcher()
         self.tracker = ranging.Tracker()
         self.match_at = {}
@@ -580,10 +627,8 @@ class Model:
             self.count("INVALID", shot.trigger, shot.slot)
 
         used = dsp.table_entries_used(active.gain_step, figures.gate)
-        if not self.gain_known[self.gain_bank, used].all():
-            raise ModelError(f"shot seq={shot.seq} reads gain-table entries never written"
-                             f" (bank {self.gain_bank})")
-        table = self.gain_banks[self.gain_bank].copy()
+        self.tables["gain"].require_written(used, shot.seq)
+        table = self.tables["gain"].active()
         if self.accumulate:
             if shot.k == 0:
                 self.accumulator = dsp.Accumulator(figures.channels, figures.gate)
@@ -691,10 +736,8 @@ class Model:
         green, nir = lanes["green"], lanes["nir"]
         if green.found or nir.found:
             used = dsp.table_entries_used(settings.decay_step, self.figures.gate)
-            if not self.decay_known[self.decay_bank, used].all():
-                raise ModelError(f"shot seq={shot.seq} reads decay-table entries never written"
-                                 f" (bank {self.decay_bank})")
-        decay = self.decay_banks[self.decay_bank].copy()
+            self.tables["decay"].require_written(used, shot.seq)
+        decay = self.tables["decay"].active()
         shot.bottom = bottom.search(lanes["green_y"], gain, lanes["lane_noise"][0], settings,
                                     decay, green, nir)
 
@@ -775,14 +818,9 @@ class Model:
     def step2(self, cycle):
         self.active = dict(self.staged)
         self.active_generation = self.generation
-        if self.gain_pending:
-            self.gain_bank ^= 1
-            self.gain_pending = False
-            self.events["swap"].append(cycle)
-        if self.decay_pending:
-            self.decay_bank ^= 1
-            self.decay_pending = False
-            self.events["swap"].append(cycle)
+        for table in self.tables.values():
+            if table.swap():
+                self.events["swap"].append(cycle)
         self.commit_busy = False
         self.events["step2"].append(cycle)
 
@@ -816,10 +854,10 @@ class Model:
         return (int(self.commit_busy) * regs.STATUS_BUSY
                 | int(self.commit_error) * regs.STATUS_ERR
                 | int(idle) * regs.STATUS_IDLE
-                | self.gain_bank << 4
-                | int(self.gain_pending) << 5
-                | self.decay_bank << 6
-                | int(self.decay_pending) << 7
+                | self.tables["gain"].bank << 4
+                | int(self.tables["gain"].pending) << 5
+                | self.tables["decay"].bank << 6
+                | int(self.tables["decay"].pending) << 7
                 | self.active_generation << 8
                 | self.generation << 12)
 
@@ -842,20 +880,8 @@ class Model:
                 data = self.software[op.address & 0x1FFC]
             elif kind == "counter":
                 data = self.counters[detail]
-            elif kind == "gain":
-                bank = self.gain_bank ^ 1
-                entries = self.gain_banks[bank, 2 * detail:2 * detail + 2]
-                known = self.gain_known[bank, 2 * detail:2 * detail + 2]
-                data = int(entries[0]) | int(entries[1]) << 16
-                mask = (0xFFFF if known[0] else 0) | (0xFFFF0000 if known[1] else 0)
-                data &= mask
-            elif kind == "decay" and self.range_unit:
-                bank = self.decay_bank ^ 1
-                entries = self.decay_banks[bank, 2 * detail:2 * detail + 2]
-                known = self.decay_known[bank, 2 * detail:2 * detail + 2]
-                data = int(entries[0]) | int(entries[1]) << 16
-                mask = (0xFFFF if known[0] else 0) | (0xFFFF0000 if known[1] else 0)
-                data &= mask
+            elif kind == "gain" or (kind == "decay" and self.range_unit):
+                data, mask = self.tables[kind].read(detail)
             elif kind == "decay":
                 resp = regs.SLVERR
                 mask = full if readings.DECAY_READ_DATA_CHECKED else 0
@@ -884,32 +910,13 @@ class Model:
             def write_setting(c, a=address, d=op.data, m=mask, l=lanes):
                 self.software[a] = (self.software[a] & ~l | d & l) & m
             self.schedule(cycle + 1, write_setting)
-        elif kind == "gain":
+        elif kind == "gain" or (kind == "decay" and self.range_unit):
             if op.strobe != 0xF or self.commit_busy:
                 op.resp = regs.SLVERR
                 return
             op.resp = regs.OKAY
-
-            def write_table(c, word=detail, d=op.data):
-                bank = self.gain_bank ^ 1
-                self.gain_banks[bank, 2 * word] = d & 0xFFFF
-                self.gain_banks[bank, 2 * word + 1] = d >> 16 & 0xFFFF
-                self.gain_known[bank, 2 * word:2 * word + 2] = True
-                self.gain_pending = True
-            self.schedule(cycle + 1, write_table)
-        elif kind == "decay" and self.range_unit:
-            if op.strobe != 0xF or self.commit_busy:
-                op.resp = regs.SLVERR
-                return
-            op.resp = regs.OKAY
-
-            def write_decay(c, word=detail, d=op.data):
-                bank = self.decay_bank ^ 1
-                self.decay_banks[bank, 2 * word] = d & 0xFFFF
-                self.decay_banks[bank, 2 * word + 1] = d >> 16 & 0xFFFF
-                self.decay_known[bank, 2 * word:2 * word + 2] = True
-                self.decay_pending = True
-            self.schedule(cycle + 1, write_decay)
+            self.schedule(cycle + 1,
+                          lambda c, t=self.tables[kind], w=detail, d=op.data: t.write(w, d))
         else:
             op.resp = regs.SLVERR
 

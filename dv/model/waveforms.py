@@ -69,6 +69,17 @@ def _segment(gain, baseline):
     return Channel("green", gain, floor=3.0, shot_noise=0.5, baseline=baseline)
 
 
+# Pulse, T0 pickoff and firing of both builds
+PULSE = dict(
+    pulse_sigma=2.0,
+    t0_amplitude=3000.0,
+    t0_jitter=0.02,
+    t0_baseline=100.0,
+    t0_floor=2.0,
+    fire_delay=32.0,
+    fire_spread=8.0,
+)
+
 # Large build: six segmented green detectors, one deep green channel with a
 # higher gain (and more excess noise), one NIR surface channel
 LARGE = Instrument(
@@ -83,13 +94,7 @@ LARGE = Instrument(
         Channel("green", 3.0, floor=4.0, shot_noise=1.5, baseline=215.0),
         Channel("nir", 1.0, floor=3.0, shot_noise=0.5, baseline=202.0),
     ),
-    pulse_sigma=2.0,
-    t0_amplitude=3000.0,
-    t0_jitter=0.02,
-    t0_baseline=100.0,
-    t0_floor=2.0,
-    fire_delay=32.0,
-    fire_spread=8.0,
+    **PULSE,
 )
 
 # Small build: one green and one NIR channel
@@ -99,13 +104,7 @@ SMALL = Instrument(
         Channel("green", 1.0, floor=3.0, shot_noise=0.5, baseline=193.0),
         Channel("nir", 1.0, floor=3.0, shot_noise=0.5, baseline=206.0),
     ),
-    pulse_sigma=2.0,
-    t0_amplitude=3000.0,
-    t0_jitter=0.02,
-    t0_baseline=100.0,
-    t0_floor=2.0,
-    fire_delay=32.0,
-    fire_spread=8.0,
+    **PULSE,
 )
 
 INSTRUMENTS = {"large": LARGE, "small": SMALL}
