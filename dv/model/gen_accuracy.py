@@ -12,7 +12,6 @@ Each folder holds the usual case files, with expect.txt from the reference
 model, and truth.txt with the float64 truth of every shot for accuracy.py.
 """
 
-import argparse
 import dataclasses
 import math
 import sys
@@ -24,6 +23,7 @@ import numpy as np
 
 import calibration
 import casefile
+import generators
 import regs
 import waveforms
 from slr_model import AxilOp, Case, FLAG, Model, unpack_record
@@ -376,6 +376,26 @@ def register_program(ops, setting, table):
     ops.write(regs.CTRL, regs.CTRL_ENABLE)
 
 
+def closing_reads(ops):
+    """Counter and SEQ_NEXT reads from ops.next on. Returns the case length."""
+    for index in range(len(regs.COUNTERS)):
+        ops.read(regs.COUNTER_BASE + 4 * index)
+    ops.read(regs.SEQ_NEXT)
+    return ops.next + END_MARGIN
+
+
+def idle_case(name, build, instrument, cycles, ops, scenes, rng):
+    """Case of the register program and the scenes' triggers, with the bus
+    idle at the channels' mean baseline."""
+    tod_base = int(rng.integers(0, 1 << 62)) * 4 + 3
+    idle = int(round(np.mean([c.baseline for c in instrument.channels])))
+    case = Case.blank(name, build, cycles, tod_base, idle)
+    case.ops = ops.list
+    for scene in scenes:
+        case.trigger[scene.trigger:scene.trigger + TRIGGER_WIDTH, :] = True
+    return case
+
+
 def build_case(name, plan):
     instrument = instrument_for(plan)
     figures = regs.FIGURES[plan.build]
@@ -391,17 +411,8 @@ def build_case(name, plan):
     last = scenes[-1]
     gate_end = (int(last.t0_time) + plan.gate_delay + figures.gate) // 4
     ops.next = gate_end + 128 + period // 4 + COUNTER_LEAD
-    for index in range(len(regs.COUNTERS)):
-        ops.read(regs.COUNTER_BASE + 4 * index)
-    ops.read(regs.SEQ_NEXT)
-    cycles = ops.next + END_MARGIN
-
-    tod_base = int(rng.integers(0, 1 << 62)) * 4 + 3
-    idle = int(round(np.mean([c.baseline for c in instrument.channels])))
-    case = Case.blank(name, plan.build, cycles, tod_base, idle)
-    case.ops = ops.list
-    for scene in scenes:
-        case.trigger[scene.trigger:scene.trigger + TRIGGER_WIDTH, :] = True
+    cycles = closing_reads(ops)
+    case = idle_case(name, plan.build, instrument, cycles, ops, scenes, rng)
 
     # The bus carries the rendered waveform where the processor reads it: the T0
     # windows, and the baseline windows and gates that a first model run places.
@@ -502,41 +513,26 @@ def write_truth(folder, plan, paired, setup):
 # ------------------------------------------------------------------------------
 # Main
 # ------------------------------------------------------------------------------
+def write(args, name, plan):
+    started = time.time()
+    case, rendered, setup, gates = build_case(name, plan)
+    result = generators.expected_run(name, case, gates)
+    paired = check(name, plan, result, rendered)
+    folder = Path(args.out) / name
+    casefile.write_case(case, result, folder)
+    write_truth(folder, plan, paired, setup)
+    print(f"{name}: {len(result.records)} records, {case.cycles} cycles,"
+          f" T0 lag {setup.lag:.4f} samples,"
+          f" LANE_OFFSET {setup.values[regs.LANE_OFFSET] & 0xFFFF:#06x},"
+          f" FILT_SHIFT {setup.values[regs.FILT_SHIFT]:#06x},"
+          f" SURF_FACTOR {setup.values[regs.SURF_FACTOR]:#010x},"
+          f" {time.time() - started:.1f} s")
+
+
 def main():
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--only", action="append", help="case name, may repeat")
-    parser.add_argument("--list", action="store_true", help="list the case names")
-    parser.add_argument("--out", default=str(CASES), help="output folder")
-    args = parser.parse_args()
-
-    if args.list:
-        print("\n".join(PLANS))
-        return 0
-    names = args.only or list(PLANS)
-    unknown = [n for n in names if n not in PLANS]
-    if unknown:
-        parser.error(f"unknown case {unknown}")
-
     # The case files name this generator, not the general one
-    casefile.HEADER = HEADER
-    for name in names:
-        plan = PLANS[name]
-        started = time.time()
-        case, rendered, setup, gates = build_case(name, plan)
-        result = Model(case).run()
-        if [shot.first for shot in result.shots] != gates:
-            raise AssertionError(f"{name}: gates moved between the two model runs")
-        paired = check(name, plan, result, rendered)
-        folder = Path(args.out) / name
-        casefile.write_case(case, result, folder)
-        write_truth(folder, plan, paired, setup)
-        print(f"{name}: {len(result.records)} records, {case.cycles} cycles,"
-              f" T0 lag {setup.lag:.4f} samples,"
-              f" LANE_OFFSET {setup.values[regs.LANE_OFFSET] & 0xFFFF:#06x},"
-              f" FILT_SHIFT {setup.values[regs.FILT_SHIFT]:#06x},"
-              f" SURF_FACTOR {setup.values[regs.SURF_FACTOR]:#010x},"
-              f" {time.time() - started:.1f} s")
-    return 0
+    parser = generators.case_parser(__doc__.splitlines()[0], str(CASES))
+    return generators.write_plans(parser, PLANS, HEADER, write)
 
 
 if __name__ == "__main__":

@@ -14,10 +14,8 @@ write is refused or that a record carries LOST. A case whose intent the model
 does not confirm stops the generator.
 """
 
-import argparse
 import dataclasses
 import math
-import shutil
 import sys
 import time
 import zlib
@@ -26,9 +24,11 @@ from pathlib import Path
 import numpy as np
 
 import calibration
-import casefile
+import case_settings
 import dsp
+import generators
 import regs
+from case_settings import decay_entries_for, entries_for
 from regs import FIGURES
 from slr_model import FLAG, Model, unpack_record
 from stimulus import NavPlan, Scenario, Wave, nav_word
@@ -41,92 +41,22 @@ BUILDS = ("small", "large")
 # ------------------------------------------------------------------------------
 # Settings
 # ------------------------------------------------------------------------------
-def template(amplitude, sigma, lobe=0.0):
-    taps = np.arange(24) - 11.5
-    shape = amplitude * np.exp(-0.5 * (taps / sigma) ** 2)
-    shape -= lobe * np.exp(-0.5 * (taps / (3 * sigma)) ** 2)
-    coefficients = np.rint(shape).astype(int)
-    assert (coefficients == coefficients[::-1]).all()
-    return [int(c) & 0xFFF for c in coefficients]
+# FILT_SHIFT, SURF_FACTOR and BOT_FACTOR of each build. BOT_FACTOR keeps the
+# filtered noise of a whole gate below the bottom threshold: a noise-only gate
+# needs about 2,900 (large) and 7,800 (small)
+LANE_SETTINGS = {
+    "large": (7 | 5 << 8, 6000 | 46000 << 16, 4500),
+    "small": (7 | 6 << 8, 14000 | 30000 << 16, 11000),
+}
 
 
 def gain_table(seed, low=4096, high=12288, ripple=600, jitter=40):
-    rng = np.random.default_rng(seed)
-    index = np.arange(regs.TABLE_ENTRIES)
-    ramp = low + (high - low) * index / (regs.TABLE_ENTRIES - 1)
-    wobble = ripple * np.sin(index / 9.0 + rng.uniform(0, 6))
-    wobble = wobble + rng.integers(-jitter, jitter + 1, index.size)
-    return np.clip(np.rint(ramp + wobble), 0, 0xFFFF).astype(np.int64)
+    return case_settings.gain_table(seed, low, high, ripple, jitter)
 
 
 def profile(build, changes=None):
     """Settings of a case as {offset: value}, in the order they are written."""
-    figures = regs.FIGURES[build]
-    values = {}
-    # BOT_FACTOR keeps the filtered noise of a whole gate below the bottom
-    # threshold: a noise-only gate needs about 2,900 (large) and 7,800 (small)
-    if build == "large":
-        values[regs.CH_ENABLE] = 0xFF
-        weights = [2, 2, 2, 2, 2, 2, 3, 4]
-        combine, nir_gain, step = 2, 6144, 3
-        filt = 7 | 5 << 8
-        factor = 6000 | 46000 << 16
-        bottom_factor = 4500
-    else:
-        values[regs.CH_ENABLE] = 0x3
-        weights = [3, 2]
-        combine, nir_gain, step = 1, 5120, 2
-        filt = 7 | 6 << 8
-        factor = 14000 | 30000 << 16
-        bottom_factor = 11000
-    values.update({
-        regs.SHOTS: 1,
-        regs.T0_WINDOW: 0 | 16 << 16,
-        regs.T0_THRESHOLD: 1800,
-        regs.T0_NOMINAL: 14,
-        regs.GATE_DELAY: 1200,
-        regs.DELAY_MIN: 40,
-        regs.DELAY_MAX: 60000,
-        regs.TRACK_CTRL: 6 << 8,
-    })
-    for channel, weight in enumerate(weights):
-        values[regs.WEIGHT + 4 * channel] = weight
-    green = template(400, 2.5)
-    nir = template(600, 1.8, lobe=40)
-    # The green offset holds the tail correction of a lone pulse of the
-    # waves' width (section 5.4)
-    green_offset = calibration.green_offset(green, filt & 0x1F, Wave.sigma)
-    values.update({
-        regs.COMBINE_SHIFT: combine,
-        regs.NIR_GAIN: nir_gain,
-        regs.GAIN_STEP: step,
-        regs.FILT_SHIFT: filt,
-        regs.SURF_FACTOR: factor,
-        regs.SURF_WINDOW: 16,
-        regs.LANE_OFFSET: green_offset | ((128 - 40) & 0xFFFF) << 16,
-        regs.BOT_BLANK: 24,
-        regs.BOT_FACTOR: bottom_factor,
-        regs.BOT_WIDTH: 3 | 63 << 8,
-        regs.SHALLOW_LIMIT: 3,
-        regs.DECAY_STEP: 3,
-    })
-    for tap in range(regs.TAPS):
-        values[regs.COEF_GREEN + 4 * tap] = green[tap]
-        values[regs.COEF_NIR + 4 * tap] = nir[tap]
-    values.update(changes or {})
-    assert all(regs.decode(a, figures)[0] == "setting" for a in values)
-    return values
-
-
-def entries_for(values, build):
-    figures = regs.FIGURES[build]
-    used = dsp.table_entries_used(values[regs.GAIN_STEP], figures.gate)
-    return min(int(used[-1]) + 9, regs.TABLE_ENTRIES)
-
-
-def decay_entries_for(values, build):
-    used = dsp.table_entries_used(values[regs.DECAY_STEP], regs.FIGURES[build].gate)
-    return int(used[-1]) + 1
+    return case_settings.profile(build, *LANE_SETTINGS[build], decay_step=3, changes=changes)
 
 
 def surface_decay(values, table, build, waves=None, positions=None, margin=0.05):
@@ -201,14 +131,36 @@ def setup(scn, values, table, commit_while_disabled=True, entries=None, decay=No
     return scn.next_op + 40
 
 
+def start_case(build, name, seed, cycles, changes=None):
+    """Scenario on the profile with its changes and a seeded gain table,
+    committed and enabled. Returns the scenario, its settings and a cycle from
+    which triggers may follow."""
+    scn = Scenario(name, build, cycles, seed)
+    values = profile(build, changes)
+    return scn, values, setup(scn, values, gain_table(seed))
+
+
+def random_surface(scn):
+    """Ordinary return at a random bin clear of both ends of the gate."""
+    return Wave(surface=float(scn.rng.uniform(40, scn.figures.gate - 60)))
+
+
+def spaced_triggers(scn, start, spacing, count):
+    """count triggers spacing cycles apart from start, each with a random
+    surface."""
+    for index in range(count):
+        scn.trigger(start + spacing * index, random_surface(scn))
+
+
 def run(scn):
     """Placement run of the scenario as it stands."""
     scn.case.ops.sort(key=lambda op: op.cycle)
     return Model(scn.case).run()
 
 
-def complete(scn, checks):
-    """Final counter reads after the last slot, then the expected values."""
+def complete(scn, checks, one_record_per_trigger=False):
+    """Final counter reads after the last slot, then the expected values,
+    checked by checks and, where asked, for one record per trigger."""
     result = scn.settle(keep=False)
     slots = [s.slot for s in result.shots if s.slot is not None]
     scn.next_op = max([scn.next_op] + [slot + 40 for slot in slots])
@@ -218,6 +170,8 @@ def complete(scn, checks):
     for shot in result.shots:
         shot.wave = scn.waves.get(shot.trigger)
     checks(result)
+    if one_record_per_trigger:
+        require_one_record_per_trigger(result)
     plan = scn.nav
     if plan is not None and not (plan.missing or plan.offered or plan.extra):
         require_nav_in_time(result)
@@ -265,6 +219,13 @@ def require_one_record_per_trigger(result):
     require(len(result.records) == len(result.shots), "one record per trigger")
     for slot, value, shot in result.records:
         require(slot == shot.last + 128 and shot.lost == 0, f"seq {shot.seq} slot")
+
+
+def planned_shots(result, plan):
+    """Index, plan entry, shot and message prefix of every planned shot."""
+    for index, entry in enumerate(plan):
+        shot = result.shots[index]
+        yield index, entry, shot, f"seq {shot.seq}"
 
 
 def counters(result):
@@ -361,16 +322,11 @@ def case_pulses_in_air(build, name, seed):
 # ------------------------------------------------------------------------------
 def case_overflow(build, name, seed):
     large = build == "large"
-    scn = Scenario(name, build, 40000, seed)
     spacing = 700 if large else 400
     dropped = 2 if large else 18
-    values = profile(build)
-    start = setup(scn, values, gain_table(seed))
-    gate = scn.figures.gate
+    scn, values, start = start_case(build, name, seed, 40000)
     total = 16 + dropped + 3
-    for index in range(total):
-        scn.trigger(start + spacing * index,
-                    Wave(surface=float(scn.rng.uniform(40, gate - 60))))
+    spaced_triggers(scn, start, spacing, total)
     slots = [shot.slot for shot in run(scn).shots]
     # The last dropped record sees a transfer in cycle T - 1, with 16 held
     scn.stall(slots[0] - 5, slots[15 + dropped] - 2)
@@ -396,14 +352,11 @@ def queue_full(result, cycle, depth):
 
 def case_overrun(build, name, seed):
     large = build == "large"
-    scn = Scenario(name, build, 60000, seed)
     spacing = 200 if large else 120
     count = 16 if large else 12
-    values = profile(build)
-    start = setup(scn, values, gain_table(seed))
+    scn, values, start = start_case(build, name, seed, 60000)
     gate = scn.figures.gate
-    for index in range(count):
-        scn.trigger(start + spacing * index, Wave(surface=float(scn.rng.uniform(40, gate - 60))))
+    spaced_triggers(scn, start, spacing, count)
     first = run(scn)
     # Overruns placed 7 and 8 cycles before a slot while the queue is full
     depth = scn.figures.queue
@@ -442,15 +395,13 @@ def case_overrun(build, name, seed):
 # ------------------------------------------------------------------------------
 def case_missing_t0(build, name, seed):
     large = build == "large"
-    scn = Scenario(name, build, 60000, seed)
-    values = profile(build, {regs.T0_WINDOW: 2 | 6 << 16, regs.T0_NOMINAL: 13})
-    start = setup(scn, values, gain_table(seed))
-    gate = scn.figures.gate
+    scn, values, start = start_case(build, name, seed, 60000,
+                                    {regs.T0_WINDOW: 2 | 6 << 16, regs.T0_NOMINAL: 13})
     spacing = 900 if large else 600
     h = values[regs.T0_THRESHOLD]
 
     def wave():
-        return Wave(surface=float(scn.rng.uniform(40, gate - 60)))
+        return random_surface(scn)
 
     cycle = start
     expect_missing = []
@@ -532,8 +483,7 @@ def case_missing_t0(build, name, seed):
         found = result.shots[9]
         require(found.decision == result.shots[10].trigger and not found.t0_missing,
                 "crossing in the cycle of the next trigger")
-        require_one_record_per_trigger(result)
-    return complete(scn, checks)
+    return complete(scn, checks, one_record_per_trigger=True)
 
 
 # ------------------------------------------------------------------------------
@@ -549,16 +499,14 @@ def exact_t0(scn, cycle, wave, lane=2):
 
 def case_early_trigger(build, name, seed):
     large = build == "large"
-    scn = Scenario(name, build, 60000, seed)
     delay = 800 if large else 600
-    values = profile(build, {regs.GATE_DELAY: delay})
-    start = setup(scn, values, gain_table(seed))
+    scn, values, start = start_case(build, name, seed, 60000, {regs.GATE_DELAY: delay})
     gate = scn.figures.gate
     # G = 4 (c + 3) + 2 + D, so the gate's first cycle is c + 3 + (2 + D) // 4
     lead = 3 + (2 + delay) // 4
 
     def wave(bin_=None):
-        return Wave(surface=bin_ if bin_ is not None else float(scn.rng.uniform(40, gate - 60)))
+        return Wave(surface=bin_) if bin_ is not None else random_surface(scn)
 
     exact_t0(scn, start, wave())
     exact_t0(scn, start + (300 if large else 150), wave(gate * 0.25))
@@ -582,17 +530,14 @@ def case_early_trigger(build, name, seed):
         for shot in result.shots:
             require(bool(shot.flags & FLAG["DEFERRED"]) == (shot.deferral > 0), "DEFERRED flag")
             require(shot.placed_delay == delay + 4 * shot.deferral, "placed delay")
-        require_one_record_per_trigger(result)
-    return complete(scn, checks)
+    return complete(scn, checks, one_record_per_trigger=True)
 
 
 # ------------------------------------------------------------------------------
 # edge_start: surfaces at the first and last bins
 # ------------------------------------------------------------------------------
 def case_edge_start(build, name, seed):
-    scn = Scenario(name, build, 60000, seed)
-    values = profile(build)
-    start = setup(scn, values, gain_table(seed))
+    scn, values, start = start_case(build, name, seed, 60000)
     gate = scn.figures.gate
     waves = [
         Wave(surface=-1.0),
@@ -621,8 +566,7 @@ def case_edge_start(build, name, seed):
         require(shots[5].flags & FLAG["SURF_CLIPPED"], "clipped at the start")
         for index in (4, 6):
             require(not shots[index].flags & FLAG["SURF_EDGE"], f"seq {index}: no edge")
-        require_one_record_per_trigger(result)
-    return complete(scn, checks)
+    return complete(scn, checks, one_record_per_trigger=True)
 
 
 # ------------------------------------------------------------------------------
@@ -635,9 +579,7 @@ def surface_at_edge(surface, gate, lane):
 
 
 def case_surf_edge(build, name, seed):
-    scn = Scenario(name, build, 60000, seed)
-    values = profile(build)
-    start = setup(scn, values, gain_table(seed))
+    scn, values, start = start_case(build, name, seed, 60000)
     gate = scn.figures.gate
     # (reported lane, peak bin m, SURF_EDGE). A return at m + 0.5 filters to
     # its largest y in bin m, on both sides of each limit of the rule.
@@ -660,9 +602,7 @@ def case_surf_edge(build, name, seed):
 
     def checks(result):
         shots = result.shots
-        for index, (lane, peak, edge) in enumerate(plan):
-            shot = shots[index]
-            where = f"seq {shot.seq}"
+        for _, (lane, peak, edge), shot, where in planned_shots(result, plan):
             surface = shot.lanes[lane]
             require(reported(shot) is surface, f"{where}: reported lane is not {lane}")
             require(bool(shot.flags & FLAG["SURF_NIR"]) == (lane == "nir"), f"{where}: SURF_NIR")
@@ -673,17 +613,14 @@ def case_surf_edge(build, name, seed):
                     f"{where}: SURF_EDGE {bool(shot.flags & FLAG['SURF_EDGE'])} at m {peak}")
         mixed = shots[len(plan) - 1].lanes["green"]
         require(mixed.found and surface_at_edge(mixed, gate, "green"), "green lane at the edge")
-        require_one_record_per_trigger(result)
-    return complete(scn, checks)
+    return complete(scn, checks, one_record_per_trigger=True)
 
 
 # ------------------------------------------------------------------------------
 # green_tail: GREEN_TAIL settings committed shot by shot
 # ------------------------------------------------------------------------------
 def case_green_tail(build, name, seed):
-    scn = Scenario(name, build, 60000, seed)
-    values = profile(build)
-    start = setup(scn, values, gain_table(seed))
+    scn, values, start = start_case(build, name, seed, 60000)
     gate = scn.figures.gate
     # (weight, distance, surface bin). Green returns over backscatter, so the
     # tail level is not 0. Distances below 4 put the tail bin in the peak's
@@ -712,9 +649,7 @@ def case_green_tail(build, name, seed):
 
     def checks(result):
         shots = result.shots
-        for index, (weight, distance, surface) in enumerate(plan):
-            shot = shots[index]
-            where = f"seq {shot.seq}"
+        for index, (weight, distance, surface), shot, where in planned_shots(result, plan):
             green = shot.lanes["green"]
             require(not shot.flags & FLAG["SURF_NIR"], f"{where}: NIR reported")
             require(shot.active[regs.GREEN_TAIL] == weight | distance << 16,
@@ -726,17 +661,14 @@ def case_green_tail(build, name, seed):
                     f"{where}: SURF_EDGE {bool(shot.flags & FLAG['SURF_EDGE'])} at m {green.peak}")
         require(shots[0].lanes["green"].fraction != shots[1].lanes["green"].fraction,
                 "weight 0 gives the fraction of weight 80")
-        require_one_record_per_trigger(result)
-    return complete(scn, checks)
+    return complete(scn, checks, one_record_per_trigger=True)
 
 
 # ------------------------------------------------------------------------------
 # start_edge: a green start at the gate's edge under a reported NIR surface
 # ------------------------------------------------------------------------------
 def case_start_edge(build, name, seed):
-    scn = Scenario(name, build, 60000, seed)
-    values = profile(build)
-    start = setup(scn, values, gain_table(seed))
+    scn, values, start = start_case(build, name, seed, 60000)
     # (green surface bin, NIR bins after it, START_EDGE). The NIR return far
     # behind the green one decides more than 16 bins later, so the start comes
     # from the green surface while the NIR surface is reported.
@@ -754,10 +686,7 @@ def case_start_edge(build, name, seed):
         scn.trigger(start + 1000 * index, wave)
 
     def checks(result):
-        shots = result.shots
-        for index, (_, _, flagged) in enumerate(plan):
-            shot = shots[index]
-            where = f"seq {shot.seq}"
+        for index, (_, _, flagged), shot, where in planned_shots(result, plan):
             green = shot.lanes["green"]
             require(shot.flags & FLAG["SURF_NIR"], f"{where}: NIR not reported")
             require(not shot.flags & FLAG["SURF_EDGE"], f"{where}: NIR surface at the edge")
@@ -768,8 +697,7 @@ def case_start_edge(build, name, seed):
             require(bool(shot.flags & FLAG["START_EDGE"]) == flagged,
                     f"{where}: START_EDGE {bool(shot.flags & FLAG['START_EDGE'])}")
             require(green.edge == (index < 3 or index == 5), f"{where}: green edge {green.edge}")
-        require_one_record_per_trigger(result)
-    return complete(scn, checks)
+    return complete(scn, checks, one_record_per_trigger=True)
 
 
 # ------------------------------------------------------------------------------
@@ -790,9 +718,7 @@ def case_reset_mid(build, name, seed):
     scn.skip(40)
     scn.read(regs.STATUS)
     start = setup(scn, values, gain_table(seed + 1, 3000, 9000))
-    gate = scn.figures.gate
-    for index in range(6):
-        scn.trigger(start + 768 * index, Wave(surface=float(scn.rng.uniform(40, gate - 60))))
+    spaced_triggers(scn, start, 768, 6)
     shots = run(scn).shots
     # Records 0 to 2 are held in the queue, shot 3 is between gate end and slot
     reset_at = shots[3].last + 60
@@ -816,8 +742,7 @@ def case_reset_mid(build, name, seed):
     scn.read(regs.STATUS)
     scn.write(regs.CTRL, regs.CTRL_ENABLE)
     resume = scn.next_op + 40
-    for index in range(5):
-        scn.trigger(resume + 768 * index, Wave(surface=float(scn.rng.uniform(40, gate - 60))))
+    spaced_triggers(scn, resume, 768, 5)
 
     def checks(result):
         before = [s for s in result.shots if s.trigger < reset_at]
@@ -840,10 +765,8 @@ def case_reset_mid(build, name, seed):
 # ------------------------------------------------------------------------------
 def case_commit_refused(build, name, seed):
     large = build == "large"
-    scn = Scenario(name, build, 60000, seed)
     spacing = 1000 if large else 800
-    values = profile(build)
-    start = setup(scn, values, gain_table(seed))
+    scn, values, start = start_case(build, name, seed, 60000)
     gate = scn.figures.gate
 
     def wave():
@@ -913,17 +836,15 @@ def case_commit_refused(build, name, seed):
         status = read_value(result, regs.STATUS, table_commit + 2000)
         require(status.expect & regs.STATUS_GAIN_BANK == 0, "table swapped back to bank 0")
         require(not status.expect & regs.STATUS_GAIN_PENDING, "no pending table")
-        require_one_record_per_trigger(result)
-    return complete(scn, checks)
+    return complete(scn, checks, one_record_per_trigger=True)
 
 
 # ------------------------------------------------------------------------------
 # deferred_n1: deferral by the binding rule and by spacing, N = 1
 # ------------------------------------------------------------------------------
 def case_deferred_n1(build, name, seed):
-    scn = Scenario(name, build, 80000, seed)
-    values = profile(build, {regs.GATE_DELAY: 94, regs.DELAY_MIN: 40})
-    start = setup(scn, values, gain_table(seed))
+    scn, values, start = start_case(build, name, seed, 80000,
+                                    {regs.GATE_DELAY: 94, regs.DELAY_MIN: 40})
     gate = scn.figures.gate
     spacing = 1200 if build == "large" else 800
 
@@ -967,8 +888,7 @@ def case_deferred_n1(build, name, seed):
             require(shot.flags & FLAG["FINAL"] and not shot.flags & FLAG["NO_SURFACE"],
                     f"seq {shot.seq} surface")
         require_surfaces(result)
-        require_one_record_per_trigger(result)
-    return complete(scn, checks)
+    return complete(scn, checks, one_record_per_trigger=True)
 
 
 # ------------------------------------------------------------------------------
@@ -976,17 +896,14 @@ def case_deferred_n1(build, name, seed):
 # ------------------------------------------------------------------------------
 def case_seq_output(build, name, seed):
     large = build == "large"
-    scn = Scenario(name, build, 60000, seed)
-    values = profile(build)
-    start = setup(scn, values, gain_table(seed))
-    gate = scn.figures.gate
+    scn, values, start = start_case(build, name, seed, 60000)
     spacing = 1000 if large else 700
     # Time of day wraps between the fourth and fifth shots
     scn.case.tod_base = (1 << 64) - (start + 4 * spacing + spacing // 2)
     skew_channel = 3 if large else 1
 
     def wave():
-        return Wave(surface=float(scn.rng.uniform(40, gate - 60)))
+        return random_surface(scn)
 
     cycle = start
     scn.trigger(cycle, wave())
@@ -1047,8 +964,7 @@ def case_seq_output(build, name, seed):
         tods = [unpack_record(s.record)["TOD"] for s in shots]
         require(tods[0] > tods[-1], "time of day wraps")
         require_surfaces(result)
-        require_one_record_per_trigger(result)
-    return complete(scn, checks)
+    return complete(scn, checks, one_record_per_trigger=True)
 
 
 # ------------------------------------------------------------------------------
@@ -1158,6 +1074,18 @@ def aim_surfaces(scn, targets):
     return placement
 
 
+def aimed_triggers(scn, cycle, count, period, target, targets, **wave):
+    """count triggers from cycle on, period apart with up to 40 cycles of
+    jitter, each of a Wave(**wave) aimed at target. Returns the cycle after
+    the last period."""
+    for _ in range(count):
+        at = cycle + int(scn.rng.integers(0, 40))
+        scn.trigger(at, Wave(**wave))
+        targets[at] = target
+        cycle += period
+    return cycle
+
+
 def range_error(record, target):
     return unpack_record(record)["SURF_RANGE"] / 256.0 - target
 
@@ -1177,9 +1105,7 @@ def sequences_of(result):
 # ------------------------------------------------------------------------------
 def case_accum_n4(build, name, seed):
     large = build == "large"
-    scn = Scenario(name, build, 60000, seed)
-    values = profile(build, {regs.SHOTS: 4})
-    start = setup(scn, values, gain_table(seed))
+    scn, values, start = start_case(build, name, seed, 60000, {regs.SHOTS: 4})
     gate = scn.figures.gate
     delay = values[regs.GATE_DELAY]
     period = 768 if large else 500
@@ -1188,11 +1114,7 @@ def case_accum_n4(build, name, seed):
     for sequence in range(4):
         target = delay + float(scn.rng.uniform(60, gate - 80))
         nir = 0.0 if sequence == 2 else 250.0
-        for k in range(4):
-            at = cycle + int(scn.rng.integers(0, 40))
-            scn.trigger(at, Wave(green=200.0, nir=nir))
-            targets[at] = target
-            cycle += period
+        cycle = aimed_triggers(scn, cycle, 4, period, target, targets, green=200.0, nir=nir)
     aim_surfaces(scn, targets)
 
     def checks(result):
@@ -1230,9 +1152,7 @@ def case_accum_max(build, name, seed):
     large = build == "large"
     figures = FIGURES[build]
     most = figures.max_shots
-    scn = Scenario(name, build, 60000 + 1600 * most, seed)
-    values = profile(build, {regs.SHOTS: most})
-    start = setup(scn, values, gain_table(seed))
+    scn, values, start = start_case(build, name, seed, 60000 + 1600 * most, {regs.SHOTS: most})
     gate = figures.gate
     delay = values[regs.GATE_DELAY]
     period = 768 if large else 500
@@ -1251,11 +1171,8 @@ def case_accum_max(build, name, seed):
         if half_span is not None:
             low = int(bin_) - half_span
             span = (low, low + 2 * half_span)
-        for k in range(most):
-            at = cycle + int(scn.rng.integers(0, 40))
-            scn.trigger(at, Wave(green=green, nir=nir, span=span))
-            targets[at] = target
-            cycle += period
+        cycle = aimed_triggers(scn, cycle, most, period, target, targets, green=green, nir=nir,
+                               span=span)
     aim_surfaces(scn, targets)
 
     def checks(result):
@@ -1281,9 +1198,7 @@ def case_accum_max(build, name, seed):
 def case_accum_deferred(build, name, seed):
     large = build == "large"
     figures = FIGURES[build]
-    scn = Scenario(name, build, 80000, seed)
-    values = profile(build, {regs.SHOTS: 4})
-    start = setup(scn, values, gain_table(seed))
+    scn, values, start = start_case(build, name, seed, 80000, {regs.SHOTS: 4})
     gate = figures.gate
     delay = values[regs.GATE_DELAY]
     period = 900 if large else 560
@@ -1360,9 +1275,7 @@ def next_free_cycle(scn, margin=40):
 # accum_disable: ENABLE cleared in mid-sequence
 # ------------------------------------------------------------------------------
 def case_accum_disable(build, name, seed):
-    scn = Scenario(name, build, 60000, seed)
-    values = profile(build, {regs.SHOTS: 4})
-    start = setup(scn, values, gain_table(seed))
+    scn, values, start = start_case(build, name, seed, 60000, {regs.SHOTS: 4})
     gate = scn.figures.gate
     delay = values[regs.GATE_DELAY]
     period = 560
@@ -1425,6 +1338,14 @@ def smooth_gain(seed):
     return gain_table(seed, ripple=0, jitter=0)
 
 
+def start_bottom_case(build, name, seed, cycles, changes=None):
+    """Scenario on the bottom profile with its changes and a smooth gain
+    table, before setup. Returns the scenario, its gate, its settings and the
+    table."""
+    scn = Scenario(name, build, cycles, seed)
+    return scn, scn.figures.gate, bottom_profile(build, changes), smooth_gain(seed)
+
+
 def water_depth_mm(water_path, sine, group_index):
     """Float64 depth of a fixed-point water path (section 5.6)."""
     n = group_index / (1 << 22)
@@ -1470,10 +1391,7 @@ def counter_read(result, name):
 # ------------------------------------------------------------------------------
 def case_bottom_basic(build, name, seed):
     large = build == "large"
-    scn = Scenario(name, build, 60000, seed)
-    gate = scn.figures.gate
-    values = bottom_profile(build)
-    table = smooth_gain(seed)
+    scn, gate, values, table = start_bottom_case(build, name, seed, 60000)
     # Green surface with clear water, and an NIR surface over a green surface
     # too weak for the green lane, whose first crossing is then the bottom
     green_water = Wave(nir=0.0, volume=40.0, decay=30.0)
@@ -1516,10 +1434,7 @@ def case_bottom_basic(build, name, seed):
 # shallow: merged bottoms and turbid water (DR-14, DR-1)
 # ------------------------------------------------------------------------------
 def case_shallow(build, name, seed):
-    scn = Scenario(name, build, 90000, seed)
-    gate = scn.figures.gate
-    values = bottom_profile(build)
-    table = smooth_gain(seed)
+    scn, gate, values, table = start_bottom_case(build, name, seed, 90000)
     turbid = Wave(nir=800.0, volume=250.0, decay=40.0)
     positions = [60.0, 0.3 * gate]
     described = surface_decay(values, table, build, waves=[turbid], positions=positions)
@@ -1598,12 +1513,9 @@ EDGE_LAST_CLEAR_FROM_END = 14
 
 
 def case_bot_edge(build, name, seed):
-    scn = Scenario(name, build, 60000, seed)
-    gate = scn.figures.gate
     # A short blanking lets a bottom under a surface at the gate's start open
     # a candidate before bin 11
-    values = bottom_profile(build, {regs.BOT_BLANK: 3})
-    table = smooth_gain(seed)
+    scn, gate, values, table = start_bottom_case(build, name, seed, 60000, {regs.BOT_BLANK: 3})
     water = Wave(volume=30.0, decay=30.0, bottom_amp=300.0)
     late_surface = gate - 150.0
     positions = [0.3, 0.8, 60.0, 0.3 * gate, late_surface - 0.5]
@@ -1666,11 +1578,8 @@ def case_bot_edge(build, name, seed):
 # ------------------------------------------------------------------------------
 def case_nav_in_air(build, name, seed):
     large = build == "large"
-    scn = Scenario(name, build, 40000, seed)
-    gate = scn.figures.gate
     delay = 7200 if large else 6200
-    values = bottom_profile(build, {regs.GATE_DELAY: delay})
-    table = smooth_gain(seed)
+    scn, gate, values, table = start_bottom_case(build, name, seed, 40000, {regs.GATE_DELAY: delay})
     water = Wave(volume=30.0, decay=30.0, bottom_amp=160.0)
     decay = surface_decay(values, table, build, waves=[water], positions=[60.0, 0.3 * gate])
     count = 12
@@ -1722,10 +1631,7 @@ def case_nav_in_air(build, name, seed):
 # nav_disable: uncounted triggers and the FIFO flush (DR-10)
 # ------------------------------------------------------------------------------
 def case_nav_disable(build, name, seed):
-    scn = Scenario(name, build, 40000, seed)
-    gate = scn.figures.gate
-    values = bottom_profile(build)
-    table = smooth_gain(seed)
+    scn, gate, values, table = start_bottom_case(build, name, seed, 40000)
     water = Wave(volume=30.0, decay=30.0, bottom_amp=160.0)
     decay = surface_decay(values, table, build, waves=[water], positions=[60.0, 0.3 * gate])
     bogus = [-30000, 29000]
@@ -1943,33 +1849,18 @@ def seed_of(name):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--only", action="append", help="case name, may repeat")
-    parser.add_argument("--list", action="store_true", help="list the case names")
-    parser.add_argument("--out", default=str(CASES), help="output folder")
+    parser = generators.case_parser(__doc__.splitlines()[0], str(CASES))
     args = parser.parse_args()
-
-    cases = all_cases()
-    if args.list:
-        for name, _, _ in cases:
-            print(name)
+    cases = generators.chosen_rows(parser, args, all_cases())
+    if cases is None:
         return 0
-    if args.only:
-        unknown = set(args.only) - {name for name, _, _ in cases}
-        if unknown:
-            parser.error(f"unknown case {sorted(unknown)}")
-        cases = [c for c in cases if c[0] in args.only]
 
     out = Path(args.out)
     for name, stem, build in cases:
         started = time.time()
         scn, result = CASE_TABLE[stem](build, name, seed_of(name))
         built = time.time()
-        folder = out / name
-        if folder.exists():
-            shutil.rmtree(folder)
-        casefile.write_case(scn.case, result, folder)
-        size = sum(f.stat().st_size for f in folder.iterdir())
+        size = generators.rewrite_case(scn.case, result, out / name)
         timed = time.time()
         Model(scn.case).run()
         model_time = time.time() - timed

@@ -18,11 +18,9 @@ record would differ under the other table bank) and stops the generator when
 the model does not confirm it. MODEL_OPTIONS selects the model's units.
 """
 
-import argparse
 import inspect
 import math
 import re
-import shutil
 import sys
 import time
 import zlib
@@ -31,11 +29,13 @@ from pathlib import Path
 import numpy as np
 
 import bottom
-import calibration
+import case_settings
 import casefile
 import dsp
+import generators
 import regs
 import waveforms
+from case_settings import decay_entries_for, entries_for
 from slr_model import FLAG, Model, ModelError, unpack_record
 from stimulus import Scenario, Wave
 
@@ -80,97 +80,25 @@ def require(condition, text):
 # ------------------------------------------------------------------------------
 # Settings
 # ------------------------------------------------------------------------------
-def template(amplitude, sigma, lobe=0.0):
-    taps = np.arange(regs.TAPS) - (regs.TAPS - 1) / 2
-    shape = amplitude * np.exp(-0.5 * (taps / sigma) ** 2)
-    shape -= lobe * np.exp(-0.5 * (taps / (3 * sigma)) ** 2)
-    coefficients = np.rint(shape).astype(int)
-    assert (coefficients == coefficients[::-1]).all()
-    return [int(c) & 0xFFF for c in coefficients]
-
-
 def gain_table(seed, low=4096, high=12288):
-    """Ramp with a ripple over the whole table, Q4.12."""
-    rng = np.random.default_rng(seed)
-    index = np.arange(regs.TABLE_ENTRIES)
-    ramp = low + (high - low) * index / (regs.TABLE_ENTRIES - 1)
-    ripple = 0.08 * (low + high) / 2 * np.sin(index / 9.0 + rng.uniform(0, 6))
-    ripple += rng.integers(-40, 41, index.size)
-    return np.clip(np.rint(ramp + ripple), 0, 0xFFFF).astype(np.int64)
+    """Ramp with a ripple of 8% of its mean over the whole table, Q4.12."""
+    return case_settings.gain_table(seed, low, high, ripple=0.08 * (low + high) / 2, jitter=40)
+
+
+# FILT_SHIFT, SURF_FACTOR and BOT_FACTOR of each build. The filter shifts keep
+# the surface amplitude of a four-shot sum below the 65,535 at which SURF_AMP
+# is held, the surface factors put the threshold near six deviations of the
+# filtered noise, and the bottom factor keeps the filtered noise of a whole
+# gate below the bottom threshold.
+LANE_SETTINGS = {
+    "large": (9 | 7 << 8, 1500 | 11500 << 16, 1125),
+    "small": (8 | 7 << 8, 7000 | 15000 << 16, 5500),
+}
 
 
 def profile(build, changes=None):
-    """Settings of a case as {offset: value}, in the order they are written.
-
-    The filter shifts keep the surface amplitude of a four-shot sum below the
-    65,535 at which SURF_AMP is held, the surface factors put the threshold
-    near six deviations of the filtered noise, and the bottom factor keeps the
-    filtered noise of a whole gate below the bottom threshold.
-    """
-    figures = regs.FIGURES[build]
-    values = {}
-    if build == "large":
-        values[regs.CH_ENABLE] = 0xFF
-        weights = [2, 2, 2, 2, 2, 2, 3, 4]
-        combine, nir_gain, step = 2, 6144, 3
-        filt = 9 | 7 << 8
-        factor = 1500 | 11500 << 16
-        bottom_factor = 1125
-    else:
-        values[regs.CH_ENABLE] = 0x3
-        weights = [3, 2]
-        combine, nir_gain, step = 1, 5120, 2
-        filt = 8 | 7 << 8
-        factor = 7000 | 15000 << 16
-        bottom_factor = 5500
-    values.update({
-        regs.SHOTS: 1,
-        regs.T0_WINDOW: 0 | 16 << 16,
-        regs.T0_THRESHOLD: 1800,
-        regs.T0_NOMINAL: 14,
-        regs.GATE_DELAY: 1200,
-        regs.DELAY_MIN: 40,
-        regs.DELAY_MAX: 60000,
-        regs.TRACK_CTRL: 6 << 8,
-    })
-    for channel, weight in enumerate(weights):
-        values[regs.WEIGHT + 4 * channel] = weight
-    green = template(400, 2.5)
-    nir = template(600, 1.8, lobe=40)
-    # The green offset holds the tail correction of a lone pulse of the
-    # waves' width (section 5.4)
-    green_offset = calibration.green_offset(green, filt & 0x1F, Wave.sigma)
-    values.update({
-        regs.COMBINE_SHIFT: combine,
-        regs.NIR_GAIN: nir_gain,
-        regs.GAIN_STEP: step,
-        regs.FILT_SHIFT: filt,
-        regs.SURF_FACTOR: factor,
-        regs.SURF_WINDOW: 16,
-        regs.LANE_OFFSET: green_offset | ((128 - 40) & 0xFFFF) << 16,
-        regs.BOT_BLANK: 24,
-        regs.BOT_FACTOR: bottom_factor,
-        regs.BOT_WIDTH: 3 | 63 << 8,
-        regs.SHALLOW_LIMIT: 3,
-        regs.DECAY_STEP: 2,
-    })
-    for tap in range(regs.TAPS):
-        values[regs.COEF_GREEN + 4 * tap] = green[tap]
-        values[regs.COEF_NIR + 4 * tap] = nir[tap]
-    values.update(changes or {})
-    assert all(regs.decode(a, figures)[0] == "setting" for a in values)
-    return values
-
-
-def entries_for(values, build):
-    figures = regs.FIGURES[build]
-    used = dsp.table_entries_used(values[regs.GAIN_STEP], figures.gate)
-    return min(int(used[-1]) + 9, regs.TABLE_ENTRIES)
-
-
-def decay_entries_for(values, build):
-    used = dsp.table_entries_used(values[regs.DECAY_STEP], regs.FIGURES[build].gate)
-    return int(used[-1]) + 1
+    """Settings of a case as {offset: value}, in the order they are written."""
+    return case_settings.profile(build, *LANE_SETTINGS[build], decay_step=2, changes=changes)
 
 
 # Returns whose shape the decay table describes: pulse sigma in bins, then
@@ -370,14 +298,7 @@ class Traffic(Scenario):
         result = self.nav_run(placement)
         if [s.first for s in result.shots] != [s.first for s in placement.shots]:
             raise AssertionError(f"{self.case.name}: gates moved between the model runs")
-        for op in result.ops:
-            wanted = self.intent.get(id(op))
-            if wanted is not None and wanted != op.resp:
-                raise AssertionError(f"{self.case.name}: {op.kind} 0x{op.address:x} at"
-                                     f" {op.cycle} answers {op.resp}, scenario wants {wanted}")
-        if result.warnings:
-            raise AssertionError(f"{self.case.name}: " + "; ".join(result.warnings))
-        return result
+        return self.checked(result)
 
 
 # ------------------------------------------------------------------------------
@@ -402,6 +323,15 @@ def setup(scn, values, table, entries=None):
     scn.read(regs.STATUS)
     scn.write(regs.CTRL, ENABLE)
     return scn.next_op + 40
+
+
+def start_traffic(build, name, seed, cycles, changes=None):
+    """Traffic on the profile with its changes and a seeded gain table, set
+    up. Returns the scenario, its settings and a cycle from which triggers
+    may follow."""
+    scn = Traffic(name, build, cycles, seed)
+    base = profile(build, changes)
+    return scn, base, setup(scn, base, gain_table(seed))
 
 
 def event_cycles(result):
@@ -636,13 +566,11 @@ def case_reconfig_gain(build, name, seed):
 # ------------------------------------------------------------------------------
 def case_commit_timing(build, name, seed):
     large = build == "large"
-    scn = Traffic(name, build, 150000, seed)
-    gate = scn.figures.gate
-    surfaces = Surfaces(scn.rng, gate)
     shots = 2 if large else 4
     period = 900 if large else 600
-    base = profile(build, {regs.SHOTS: shots})
-    start = setup(scn, base, gain_table(seed))
+    scn, base, start = start_traffic(build, name, seed, 150000, {regs.SHOTS: shots})
+    gate = scn.figures.gate
+    surfaces = Surfaces(scn.rng, gate)
     clock = {"next": start, "count": 0}
     plans = []
     generations = {1: dict(base)}
@@ -857,12 +785,10 @@ def case_commit_timing(build, name, seed):
 # ------------------------------------------------------------------------------
 def case_commit_disabled(build, name, seed):
     large = build == "large"
-    scn = Traffic(name, build, 100000, seed)
+    period = 900 if large else 600
+    scn, base, start = start_traffic(build, name, seed, 100000, {regs.SHOTS: 4})
     gate = scn.figures.gate
     surfaces = Surfaces(scn.rng, gate)
-    period = 900 if large else 600
-    base = profile(build, {regs.SHOTS: 4})
-    start = setup(scn, base, gain_table(seed))
     first_set = {regs.LANE_OFFSET: offsets(200, 40), regs.GATE_DELAY: 1320,
                  regs.SURF_WINDOW: 10, regs.SHOTS: 3}
     second_set = {regs.LANE_OFFSET: offsets(90, 150), regs.GATE_DELAY: 1160, regs.SHOTS: 2}
@@ -1203,15 +1129,13 @@ def case_table_keep(build, name, seed):
 # ------------------------------------------------------------------------------
 def case_invalid(build, name, seed):
     large = build == "large"
-    scn = Traffic(name, build, 80000, seed)
+    scn, base, start = start_traffic(build, name, seed, 80000)
     gate = scn.figures.gate
     nir = scn.figures.nir
     green = 0
     other_green = 6 if large else 0
     disabled = 3 if large else nir
     period = 900 if large else 600
-    base = profile(build)
-    start = setup(scn, base, gain_table(seed))
     clock = {"next": start}
     plan = []
 
@@ -1288,15 +1212,13 @@ def case_invalid(build, name, seed):
 # ------------------------------------------------------------------------------
 def case_skew(build, name, seed):
     large = build == "large"
-    scn = Traffic(name, build, 80000, seed)
+    scn, base, start = start_traffic(build, name, seed, 80000)
     gate = scn.figures.gate
     channels = scn.figures.channels
     nir = scn.figures.nir
     probe = 3 if large else nir
     spare = 2 if large else None
     period = 900 if large else 600
-    base = profile(build)
-    start = setup(scn, base, gain_table(seed))
     clock = {"next": start}
     plan = []
     ignored = []
@@ -1742,24 +1664,13 @@ def check_folders(names, out):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--only", action="append", help="case name, may repeat")
-    parser.add_argument("--list", action="store_true", help="list the case names")
-    parser.add_argument("--check", action="store_true",
-                        help="rerun the model on the written folders instead of writing them")
-    parser.add_argument("--out", default=str(CASES), help="output folder")
+    check = (["--check"], dict(action="store_true", help="rerun the model on the written"
+                                                        " folders instead of writing them"))
+    parser = generators.case_parser(__doc__.splitlines()[0], str(CASES), [check])
     args = parser.parse_args()
-
-    cases = all_cases()
-    if args.list:
-        for name, _, _ in cases:
-            print(name)
+    cases = generators.chosen_rows(parser, args, all_cases())
+    if cases is None:
         return 0
-    if args.only:
-        unknown = set(args.only) - {name for name, _, _ in cases}
-        if unknown:
-            parser.error(f"unknown case {sorted(unknown)}")
-        cases = [c for c in cases if c[0] in args.only]
     out = Path(args.out)
     if args.check:
         return check_folders([name for name, _, _ in cases], out)
@@ -1770,12 +1681,8 @@ def main():
         started = time.time()
         generator = case_random if stem == "random" else CASE_TABLE[stem]
         scn, result = generator(build, name, seed_of(name))
-        folder = out / name
-        if folder.exists():
-            shutil.rmtree(folder)
         # Without sums.hex, which would take the large cases past the limit
-        casefile.write_case(scn.case, result, folder, sums=False)
-        size = sum(f.stat().st_size for f in folder.iterdir())
+        size = generators.rewrite_case(scn.case, result, out / name, sums=False)
         if size > STIM_LIMIT:
             raise AssertionError(f"{name}: {size / 1e6:.2f} MB")
         print(f"{name:28s} {scn.case.cycles:7d} cycles {len(result.records):4d} records"

@@ -379,7 +379,11 @@ class Scenario:
         """The settled run, checked against the scenario's register responses."""
         if cycles is not None:
             self.resize(cycles)
-        result = self.settle()
+        return self.checked(self.settle())
+
+    def checked(self, result):
+        """The result, once its register responses are the scenario's and the
+        model has warned of nothing."""
         for op in result.ops:
             wanted = self.intent.get(id(op))
             if wanted is not None and wanted != op.resp:
