@@ -61,6 +61,25 @@ def configure(case, enable=True, commit=True, **settings):
         case.write(REG_CTRL, CTRL_ENABLE if enable else 0, expect=RESP_OKAY)
 
 
+def new_case(build, seed, tod_base, description, **meta):
+    """Case brought up out of reset."""
+    case = Case(build, seed, tod_base, description, **meta)
+    bring_up(case)
+    return case
+
+
+def seeded_case(build, seed, tod_base, description, **meta):
+    """Case brought up out of reset, and the generator of its seed."""
+    return new_case(build, seed, tod_base, description, **meta), np.random.default_rng(seed)
+
+
+def closed(case, cycles=20000):
+    """Histograms drained, then the counters read."""
+    case.end(cycles)
+    read_counters(case)
+    return case
+
+
 def send_shot(case, codes, length=None, gap=0, end=True, start=True):
     """One shot of the given codes over length cycles, then gap idle cycles."""
     if length is None:
@@ -93,10 +112,8 @@ def returns_for(beams, rng, active, centre, sigma, signal, background, span):
 
 def case_smoke(out):
     seed = 1
-    rng = np.random.default_rng(seed)
-    case = Case("spad", seed, 0x1000_0000, "raw mode, N = 2, 64 bins, three beams, "
-                "a few hundred events, ready held high")
-    bring_up(case)
+    case, rng = seeded_case("spad", seed, 0x1000_0000, "raw mode, N = 2, 64 bins, three beams, "
+                            "a few hundred events, ready held high")
     case.read(REG_ID)
     gates = [100, 0, 40]
     configure(case, shots=2, num_bins=64, beam_mask=0x7, gate_start=gates)
@@ -106,9 +123,7 @@ def case_smoke(out):
     for _ in range(2):
         codes = shot_codes(rng, returns + [None] * 13, dead_codes=2, first_photon=False)
         send_shot(case, codes, gap=40)
-    case.end(20000)
-    read_counters(case)
-    return case
+    return closed(case)
 
 
 def stream_shots(case, rng, returns, shots, dead_codes=0.0, first_photon=False, gap=20,
@@ -129,10 +144,9 @@ def word_codes(beams, per_beam):
 
 def case_back_to_back(out):
     seed = 2
-    rng = np.random.default_rng(seed)
-    case = Case("spad", seed, 0x2000, "four back-to-back histograms, N = 4, each opened "
-                "in the cycle of the previous one's closing shot end, dead-time mode")
-    bring_up(case)
+    case, rng = seeded_case("spad", seed, 0x2000,
+                            "four back-to-back histograms, N = 4, each opened in the cycle of the "
+                            "previous one's closing shot end, dead-time mode")
     gates = [200, 180, 220]
     configure(case, shots=4, num_bins=64, beam_mask=0x7, mode=1, dead_bins=3,
               gate_start=gates)
@@ -153,16 +167,12 @@ def case_back_to_back(out):
                 case.bus(s, e, valid, values)
             if not closing:
                 case.idle(70)
-    case.end(20000)
-    read_counters(case)
-    return case
+    return closed(case)
 
 
 def case_same_bin(out):
-    seed = 3
-    case = Case("spad", seed, 0x3000, "consecutive events on one bin and on one word, "
-                "raw mode, N = 2")
-    bring_up(case)
+    case = new_case("spad", 3, 0x3000, "consecutive events on one bin and on one word, "
+                    "raw mode, N = 2")
     configure(case, shots=2, num_bins=64, beam_mask=0xF, gate_start=[0, 16, 0, 4])
     beams = case.build.beams
     for shot in range(2):
@@ -175,37 +185,34 @@ def case_same_bin(out):
             codes[3] = 4 + (0 if i % 3 else 63) # bin 0 and the last bin
             case.bus(int(i == 0), int(i == cycles - 1), 0xF, codes)
         case.idle(30)
-    case.end(20000)
-    read_counters(case)
-    return case
+    return closed(case)
 
 
 def case_latency(out):
     seed = 4
-    rng = np.random.default_rng(seed)
-    case = Case("spad", seed, 0x4000, "last histogram of a run with no further shot start, "
-                "header within 64 cycles of the closing shot end")
-    bring_up(case)
+    case, rng = seeded_case("spad", seed, 0x4000,
+                            "last histogram of a run with no further shot start, header within 64 "
+                            "cycles of the closing shot end")
     configure(case, shots=8, num_bins=128, beam_mask=0x3, gate_start=[300, 300])
     returns = [Return(340.0, 4.0, 2.0, 0.05, 500.0)] * 2
-    stream_shots(case, rng, returns, 8, dead_codes=5.0, gap=30, end_last=False)
-    case.bus(0, 1, 0, [])
-    case.latency(64)
+    last_histogram(case, rng, returns, 8, dead_codes=5.0, gap=30)
     case.end(20000)
     configure(case, shots=3, num_bins=64, beam_mask=0x1, mode=2, gate_start=[280])
-    stream_shots(case, rng, returns[:1], 3, first_photon=True, gap=0, end_last=False)
+    last_histogram(case, rng, returns[:1], 3, first_photon=True, gap=0)
+    return closed(case)
+
+
+def last_histogram(case, rng, returns, shots, **options):
+    """Shots whose closing end comes alone, with no further shot start, and
+    the header within 64 cycles of it."""
+    stream_shots(case, rng, returns, shots, end_last=False, **options)
     case.bus(0, 1, 0, [])
     case.latency(64)
-    case.end(20000)
-    read_counters(case)
-    return case
 
 
 def case_word0(out):
-    seed = 5
-    case = Case("spad", seed, 0x5000, "events on word 0 in the last cycles of a histogram, "
-                "its shot end and a back-to-back shot start, dead-time mode")
-    bring_up(case)
+    case = new_case("spad", 5, 0x5000, "events on word 0 in the last cycles of a histogram, "
+                    "its shot end and a back-to-back shot start, dead-time mode")
     configure(case, shots=2, num_bins=64, beam_mask=0x3, mode=1, dead_bins=4,
               gate_start=[100, 100])
     beams = case.build.beams
@@ -231,16 +238,13 @@ def case_word0(out):
                 # The next histogram starts in the cycle after the closing end.
                 cycle(1, 0, 3)
     case.idle(10)
-    case.end(20000)
-    read_counters(case)
-    return case
+    return closed(case)
 
 
 def case_pregate(out, build="spad", seed=6, shots=32):
-    rng = np.random.default_rng(seed)
-    case = Case(build, seed, 0x6000, "pre-gate background in first-photon and dead-time "
-                "modes, seeded photon streams")
-    bring_up(case)
+    case, rng = seeded_case(build, seed, 0x6000,
+                            "pre-gate background in first-photon and dead-time modes, seeded "
+                            "photon streams")
     beams = min(4, case.build.beams)
     bins = min(128, case.build.bins_max)
     shots = min(shots, case.build.shots_max)
@@ -254,16 +258,12 @@ def case_pregate(out, build="spad", seed=6, shots=32):
     configure(case, shots=shots, num_bins=bins - 8, beam_mask=(1 << beams) - 1, mode=1,
               dead_bins=dead_codes, gate_start=gates)
     stream_shots(case, rng, returns, shots, dead_codes=dead_codes, gap=4)
-    case.end(20000)
-    read_counters(case)
-    return case
+    return closed(case)
 
 
 def case_bin_width(out, build="spad", seed=7, shots=8):
-    rng = np.random.default_rng(seed)
-    case = Case(build, seed, 0x7000, "bin widths of 1 to 8 codes with a dead time of 8 "
-                "codes in the generator, dead-time mode")
-    bring_up(case)
+    case, rng = seeded_case(build, seed, 0x7000, "bin widths of 1 to 8 codes with a dead time of 8 "
+                            "codes in the generator, dead-time mode")
     beams = min(2, case.build.beams)
     bins = min(64, case.build.bins_max)
     shots = min(shots, case.build.shots_max)
@@ -277,15 +277,12 @@ def case_bin_width(out, build="spad", seed=7, shots=8):
                   dead_bins=dead_codes >> shift, beam_mask=(1 << beams) - 1, gate_start=gates)
         stream_shots(case, rng, returns, shots, dead_codes=dead_codes, gap=4)
         case.drain(20000)
-    case.end(20000)
-    read_counters(case)
-    return case
+    return closed(case)
 
 
 def case_armed_limits(out, build="spad", seed=8):
-    case = Case(build, seed, 0x8000, "A = 0, A < 0 and h = A in first-photon and dead-time "
-                "modes")
-    bring_up(case)
+    case = new_case(build, seed, 0x8000, "A = 0, A < 0 and h = A in first-photon and dead-time "
+                    "modes")
     beams = case.build.beams
     used = min(4, beams)
     shots = min(4, case.build.shots_max)
@@ -308,16 +305,12 @@ def case_armed_limits(out, build="spad", seed=8):
                     3: []}
         send_shot(case, word_codes(beams, {b: c for b, c in per_beam.items() if b < used}),
                   gap=10)
-    case.end(20000)
-    read_counters(case)
-    return case
+    return closed(case)
 
 
 def case_short(out, build="spad", seed=9):
-    rng = np.random.default_rng(seed)
-    case = Case(build, seed, 0x9000, "ENABLE cleared mid-histogram between shots and "
-                "during a shot: short histograms with their true shot counts")
-    bring_up(case)
+    case, rng = seeded_case(build, seed, 0x9000, "ENABLE cleared mid-histogram between shots and "
+                            "during a shot: short histograms with their true shot counts")
     beams = min(3, case.build.beams)
     shots = min(16, case.build.shots_max)
     configure(case, shots=shots, num_bins=min(64, case.build.bins_max - 8),
@@ -347,15 +340,12 @@ def case_short(out, build="spad", seed=9):
     if shots > 1:
         stream_shots(case, rng, returns, 1, dead_codes=2.0, gap=10)
         case.write(REG_CTRL, 0, expect=RESP_OKAY)
-    case.end(20000)
-    read_counters(case)
-    return case
+    return closed(case)
 
 
 def case_framing(out, build="spad", seed=10):
-    case = Case(build, seed, 0xA000, "each framing error: events with no shot open, a shot "
-                "start while a shot is open, a shot end with no shot open")
-    bring_up(case)
+    case = new_case(build, seed, 0xA000, "each framing error: events with no shot open, a shot "
+                    "start while a shot is open, a shot end with no shot open")
     beams = case.build.beams
     used = min(2, beams)
     configure(case, shots=3, num_bins=64, beam_mask=(1 << used) - 1, gate_start=[0] * used)
@@ -379,16 +369,13 @@ def case_framing(out, build="spad", seed=10):
     case.idle(20)
     case.read(REG_COUNTERS + 8)
     case.write(REG_CTRL, 0, expect=RESP_OKAY)
-    case.end(20000)
-    read_counters(case)
-    return case
+    return closed(case)
 
 
 def case_drops(out, build="spad", seed=11):
-    rng = np.random.default_rng(seed)
-    case = Case(build, seed, 0xB000, "drops while a closed histogram waits for a readout "
-                "held back by ready 0, then DROPPED in the next header")
-    bring_up(case)
+    case, rng = seeded_case(build, seed, 0xB000,
+                            "drops while a closed histogram waits for a readout held back by ready "
+                            "0, then DROPPED in the next header")
     beams = case.build.beams
     bins = min(64, case.build.bins_max)
     configure(case, shots=2, num_bins=bins, beam_mask=(1 << beams) - 1,
@@ -408,17 +395,13 @@ def case_drops(out, build="spad", seed=11):
     case.ready(100)
     case.drain(50000)
     stream_shots(case, rng, returns, 2, dead_codes=3.0, gap=10)
-    case.end(50000)
-    read_counters(case)
-    return case
+    return closed(case, 50000)
 
 
 def case_settings_midway(out):
     seed = 12
-    rng = np.random.default_rng(seed)
-    case = Case("spad", seed, 0xC000, "settings rewritten and committed mid-histogram "
-                "change nothing before the next histogram")
-    bring_up(case)
+    case, rng = seeded_case("spad", seed, 0xC000, "settings rewritten and committed mid-histogram "
+                            "change nothing before the next histogram")
     configure(case, shots=4, num_bins=64, beam_mask=0x3, gate_start=[200, 210])
     returns = [Return(230.0, 3.0, 2.0, 0.03, 300.0)] * 2
     stream_shots(case, rng, returns, 2, dead_codes=4.0, gap=10)
@@ -438,17 +421,14 @@ def case_settings_midway(out):
                  2, dead_codes=4.0, gap=10)
     case.idle(20)
     case.read(REG_STATUS, mask=0x1)
-    case.end(20000)
-    read_counters(case)
-    return case
+    return closed(case)
 
 
 def case_reset(out, build="spad", seed=13):
-    rng = np.random.default_rng(seed)
-    case = Case(build, seed, 0xD000, "reset in mid-histogram and in mid-readout, then a "
-                "register access and an event in the first cycle after it; drops while "
-                "the banks are cleared")
-    bring_up(case)
+    case, rng = seeded_case(build, seed, 0xD000,
+                            "reset in mid-histogram and in mid-readout, then a register access and "
+                            "an event in the first cycle after it; drops while the banks are "
+                            "cleared")
     beams = case.build.beams
     bins = min(64, case.build.bins_max)
     shots = min(4, case.build.shots_max)
@@ -485,9 +465,7 @@ def case_reset(out, build="spad", seed=13):
         case.idle(case.build.clear_cycles + 200)
         configure(case, shots=shots, num_bins=bins, beam_mask=mask, gate_start=[10] * beams)
     stream_shots(case, rng, returns, shots, dead_codes=3.0, gap=10)
-    case.end(50000)
-    read_counters(case)
-    return case
+    return closed(case, 50000)
 
 
 def case_registers(out, build="spad", seed=14):
@@ -574,10 +552,8 @@ def case_registers(out, build="spad", seed=14):
 
 
 def case_backpressure(out, build="spad", seed=15):
-    rng = np.random.default_rng(seed)
-    case = Case(build, seed, 0xF000, "random back-pressure on the histogram stream "
-                "during readouts, corrected in first-photon mode")
-    bring_up(case)
+    case, rng = seeded_case(build, seed, 0xF000, "random back-pressure on the histogram stream "
+                            "during readouts, corrected in first-photon mode")
     beams = min(4, case.build.beams)
     shots = min(8, case.build.shots_max)
     configure(case, shots=shots, num_bins=64, beam_mask=(1 << beams) - 1, mode=2,
@@ -588,31 +564,28 @@ def case_backpressure(out, build="spad", seed=15):
         stream_shots(case, rng, returns, shots, first_photon=True, gap=6)
         case.drain(200000)
     case.ready(100)
-    case.end(20000)
-    read_counters(case)
-    return case
+    return closed(case)
 
 
 def case_smoke_reduced(out):
     seed = 21
-    rng = np.random.default_rng(seed)
-    case = Case("spad_reduced", seed, 0x21000, "reduced build: raw mode, N = 2, 64 bins, "
-                "both beams, ready held high")
-    bring_up(case)
+    case, rng = seeded_case("spad_reduced", seed, 0x21000,
+                            "reduced build: raw mode, N = 2, 64 bins, both beams, ready held high")
     case.read(REG_ID)
     case.read(REG_BUILD)
     gates = [60, 20]
     configure(case, shots=2, num_bins=64, beam_mask=0x3, gate_start=gates)
     returns = [Return(g + 30.0, 3.0, 20.0, 0.4, g + 80.0) for g in gates]
     stream_shots(case, rng, returns, 2, dead_codes=2.0, gap=40)
-    case.end(20000)
-    read_counters(case)
-    return case
+    return closed(case)
 
 
-def full_rate(case, rng, hists, shots, mode, dead_bins, bin_shift, num_bins, dead_codes,
-              period=768):
-    """Every beam busy in every cycle, one shot every period cycles."""
+def full_rate(build, seed, tod_base, description, hists, shots, mode, dead_bins, bin_shift,
+              num_bins, dead_codes, period=768, no_drop=True):
+    """Every beam busy in every cycle, one shot every period cycles, and with
+    no_drop no shot dropped."""
+    case = new_case(build, seed, tod_base, description)
+    rng = np.random.default_rng(seed)
     beams = case.build.beams
     gates = [int(rng.integers(200, 600)) for _ in range(beams)]
     width = 1 << bin_shift
@@ -626,43 +599,14 @@ def full_rate(case, rng, hists, shots, mode, dead_bins, bin_shift, num_bins, dea
             raise RuntimeError("photon stream too thin for a full-rate shot")
         for s, e, valid, values in bus_cycles(codes, period, beams):
             case.bus(s, e, valid, values)
-    case.end(50000)
-    read_counters(case)
-
-
-def case_full_rate_raw(out):
-    seed = 31
-    case = Case("spad", seed, 0x31000, "every beam busy every cycle, 16 beams x 1,024 bins, "
-                "N = 8, one shot per 768 cycles, raw mode, no drop")
-    bring_up(case)
-    full_rate(case, np.random.default_rng(seed), hists=3, shots=8, mode=0, dead_bins=1,
-              bin_shift=1, num_bins=1024, dead_codes=3.0)
-    case.read(counter("dropped_shots"), expect=0)
+    closed(case, 50000)
+    if no_drop:
+        case.read(counter("dropped_shots"), expect=0)
     return case
 
 
-def case_full_rate_dead(out):
-    seed = 32
-    case = Case("spad", seed, 0x32000, "every beam busy every cycle, 16 beams x 1,016 bins "
-                "and 8 guard bins, N = 8, one shot per 768 cycles, dead-time mode, no drop")
-    bring_up(case)
-    full_rate(case, np.random.default_rng(seed), hists=2, shots=8, mode=1, dead_bins=5,
-              bin_shift=0, num_bins=1016, dead_codes=5.0)
-    case.read(counter("dropped_shots"), expect=0)
-    return case
-
-
-def case_full_rate_reduced(out):
-    seed = 33
-    case = Case("spad_reduced", seed, 0x33000, "reduced build: both beams busy every "
-                "cycle, N = 4, dead-time mode")
-    bring_up(case)
-    full_rate(case, np.random.default_rng(seed), hists=3, shots=4, mode=1, dead_bins=3,
-              bin_shift=0, num_bins=56, dead_codes=3.0, period=200)
-    return case
-
-
-def saturation(case, beams_used, modes):
+def saturation(build, seed, tod_base, description, beams_used, modes):
+    case = new_case(build, seed, tod_base, description)
     beams = case.build.beams
     mask = (1 << beams_used) - 1
     events = 75_000
@@ -679,30 +623,14 @@ def saturation(case, beams_used, modes):
         case.idle(20)
         case.end(50000)
     read_counters(case)
-
-
-def case_saturation(out):
-    case = Case("spad", 41, 0x41000, "a count and a pre-gate count reaching 65,535, "
-                "dead-time mode")
-    bring_up(case)
-    saturation(case, 2, [(1, 2)])
-    return case
-
-
-def case_saturation_reduced(out):
-    case = Case("spad_reduced", 42, 0x42000, "reduced build: a count and a pre-gate count "
-                "reaching 65,535, raw and dead-time modes")
-    bring_up(case)
-    saturation(case, 2, [(0, 1), (1, 2)])
     return case
 
 
 def case_recovery_sets(out):
     seed = 51
-    rng = np.random.default_rng(seed)
-    case = Case("spad", seed, 0x51000, "seeded photon streams at 0.1 to 3 photons per shot, "
-                "both correction modes, bin widths of 1 to 8 codes, pre-gate background")
-    bring_up(case)
+    case, rng = seeded_case("spad", seed, 0x51000,
+                            "seeded photon streams at 0.1 to 3 photons per shot, both correction "
+                            "modes, bin widths of 1 to 8 codes, pre-gate background")
     beams = case.build.beams
     for mode in (MODE_FIRST_PHOTON, MODE_DEAD_TIME):
         for shift in range(4):
@@ -718,17 +646,13 @@ def case_recovery_sets(out):
             stream_shots(case, rng, returns, 100, dead_codes=dead_codes,
                          first_photon=mode == MODE_FIRST_PHOTON, gap=2)
             case.drain(50000)
-    case.end(50000)
-    read_counters(case)
-    return case
+    return closed(case, 50000)
 
 
 def recovery_case(seed, mode, width, dead_codes, rate, shots, description):
     """Enough histograms of one recovery condition on all beams for the target."""
-    rng = np.random.default_rng(seed)
-    case = Case("spad", seed, seed << 12, description, truth_rate=rate,
-                truth_return_bin=RECOVERY_RETURN_BIN)
-    bring_up(case)
+    case, rng = seeded_case("spad", seed, seed << 12, description, truth_rate=rate,
+                            truth_return_bin=RECOVERY_RETURN_BIN)
     beams = case.build.beams
     count = int(np.ceil(RECOVERY_PHOTONS / (rate * shots * beams)))
     gate = 150 * width
@@ -752,10 +676,9 @@ MODE_DEAD_TIME = 1
 MODE_FIRST_PHOTON = 2
 
 def case_stray_mask(out, build="spad", seed=27):
-    case = Case(build, seed, 0x1B000, "events outside any shot on enabled and disabled beams, "
-                "counted with the default mask before the first histogram and with the "
-                "active BEAM_MASK after it")
-    bring_up(case)
+    case = new_case(build, seed, 0x1B000, "events outside any shot on enabled and disabled beams, "
+                    "counted with the default mask before the first histogram and with the "
+                    "active BEAM_MASK after it")
     beams = case.build.beams
     every = (1 << beams) - 1
     codes = [3 * beam + 5 for beam in range(beams)]
@@ -769,9 +692,7 @@ def case_stray_mask(out, build="spad", seed=27):
     case.idle(120)
     case.read(REG_COUNTERS + 0x14)
     case.write(REG_CTRL, 0, expect=RESP_OKAY)
-    case.end(20000)
-    read_counters(case)
-    return case
+    return closed(case)
 
 
 COMMITTED = {
@@ -801,11 +722,25 @@ COMMITTED = {
 }
 
 GENERATED = {
-    "full_rate_raw": case_full_rate_raw,
-    "full_rate_dead": case_full_rate_dead,
-    "full_rate_reduced": case_full_rate_reduced,
-    "saturation": case_saturation,
-    "saturation_reduced": case_saturation_reduced,
+    "full_rate_raw": lambda out: full_rate(
+        "spad", 31, 0x31000, "every beam busy every cycle, 16 beams x 1,024 bins, N = 8, one"
+        " shot per 768 cycles, raw mode, no drop",
+        hists=3, shots=8, mode=0, dead_bins=1, bin_shift=1, num_bins=1024, dead_codes=3.0),
+    "full_rate_dead": lambda out: full_rate(
+        "spad", 32, 0x32000, "every beam busy every cycle, 16 beams x 1,016 bins and 8 guard"
+        " bins, N = 8, one shot per 768 cycles, dead-time mode, no drop",
+        hists=2, shots=8, mode=1, dead_bins=5, bin_shift=0, num_bins=1016, dead_codes=5.0),
+    "full_rate_reduced": lambda out: full_rate(
+        "spad_reduced", 33, 0x33000, "reduced build: both beams busy every cycle, N = 4,"
+        " dead-time mode",
+        hists=3, shots=4, mode=1, dead_bins=3, bin_shift=0, num_bins=56, dead_codes=3.0,
+        period=200, no_drop=False),
+    "saturation": lambda out: saturation(
+        "spad", 41, 0x41000, "a count and a pre-gate count reaching 65,535, dead-time mode",
+        2, [(1, 2)]),
+    "saturation_reduced": lambda out: saturation(
+        "spad_reduced", 42, 0x42000, "reduced build: a count and a pre-gate count reaching"
+        " 65,535, raw and dead-time modes", 2, [(0, 1), (1, 2)]),
     "recovery_sets": case_recovery_sets,
     "pregate_large": lambda out: case_pregate(out, "spad", 61, shots=512),
     "bin_width_large": lambda out: case_bin_width(out, "spad", 62, shots=128),
