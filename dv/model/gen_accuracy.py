@@ -358,11 +358,23 @@ class Ops:
         self.add("R", address)
 
 
+def write_table(ops, base, table):
+    """Every word of the gain or decay table at base."""
+    for word in range(regs.TABLE_WORDS):
+        ops.write(base + 4 * word, int(table[2 * word]) | int(table[2 * word + 1]) << 16)
+
+
+def commit_and_enable(ops):
+    """Commit while idle, read STATUS once it has settled, then enable."""
+    ops.write(regs.CTRL, regs.CTRL_COMMIT)
+    ops.next += COMMIT_SETTLE
+    ops.read(regs.STATUS)
+    ops.write(regs.CTRL, regs.CTRL_ENABLE)
+
+
 def register_program(ops, setting, table):
     ops.read(regs.ID)
-    for word in range(regs.TABLE_WORDS):
-        ops.write(regs.GAIN_TABLE + 4 * word,
-                  int(table[2 * word]) | int(table[2 * word + 1]) << 16)
+    write_table(ops, regs.GAIN_TABLE, table)
     # The bottom search reads the decay table whenever a surface is found, so
     # it is loaded too. These cases measure the surface, and an empty table
     # leaves the residual equal to the filtered green lane.
@@ -370,10 +382,7 @@ def register_program(ops, setting, table):
         ops.write(regs.DECAY_TABLE + 4 * word, 0)
     for address, value in setting.items():
         ops.write(address, value)
-    ops.write(regs.CTRL, regs.CTRL_COMMIT)
-    ops.next += COMMIT_SETTLE
-    ops.read(regs.STATUS)
-    ops.write(regs.CTRL, regs.CTRL_ENABLE)
+    commit_and_enable(ops)
 
 
 def closing_reads(ops):

@@ -448,25 +448,14 @@ def sequences_for(plan, instrument, rng):
 # ------------------------------------------------------------------------------
 # Case
 # ------------------------------------------------------------------------------
-def write_tables(ops, setup):
-    for word in range(regs.TABLE_WORDS):
-        ops.write(regs.GAIN_TABLE + 4 * word,
-                  int(setup.gain[2 * word]) | int(setup.gain[2 * word + 1]) << 16)
-    for word in range(regs.TABLE_WORDS):
-        ops.write(regs.DECAY_TABLE + 4 * word,
-                  int(setup.decay[2 * word]) | int(setup.decay[2 * word + 1]) << 16)
-
-
 def register_program(ops, setup):
     ops.read(regs.ID)
-    write_tables(ops, setup)
+    gen_accuracy.write_table(ops, regs.GAIN_TABLE, setup.gain)
+    gen_accuracy.write_table(ops, regs.DECAY_TABLE, setup.decay)
     ops.read(regs.STATUS)
     for address, value in setup.values.items():
         ops.write(address, value)
-    ops.write(regs.CTRL, regs.CTRL_COMMIT)
-    ops.next += COMMIT_SETTLE
-    ops.read(regs.STATUS)
-    ops.write(regs.CTRL, regs.CTRL_ENABLE)
+    gen_accuracy.commit_and_enable(ops)
 
 
 def reconfigure(ops, address, value):
@@ -474,10 +463,7 @@ def reconfigure(ops, address, value):
     ops.write(regs.CTRL, 0)
     ops.next += COMMIT_SETTLE
     ops.write(address, value)
-    ops.write(regs.CTRL, regs.CTRL_COMMIT)
-    ops.next += COMMIT_SETTLE
-    ops.read(regs.STATUS)
-    ops.write(regs.CTRL, regs.CTRL_ENABLE)
+    gen_accuracy.commit_and_enable(ops)
 
 
 def gate_end_cycle(scene, plan, figures):

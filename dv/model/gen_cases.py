@@ -1844,10 +1844,6 @@ def all_cases():
     return names
 
 
-def seed_of(name):
-    return zlib.crc32(name.encode())
-
-
 def main():
     parser = generators.case_parser(__doc__.splitlines()[0], str(CASES))
     args = parser.parse_args()
@@ -1858,7 +1854,7 @@ def main():
     out = Path(args.out)
     for name, stem, build in cases:
         started = time.time()
-        scn, result = CASE_TABLE[stem](build, name, seed_of(name))
+        scn, result = CASE_TABLE[stem](build, name, generators.seed_of(name))
         built = time.time()
         size = generators.rewrite_case(scn.case, result, out / name)
         timed = time.time()

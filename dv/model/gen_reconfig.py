@@ -1646,10 +1646,6 @@ def all_cases():
     return names
 
 
-def seed_of(name):
-    return zlib.crc32(name.encode())
-
-
 def check_folders(names, out):
     """Rerun the model on written folders and compare with their files."""
     failures = 0
@@ -1680,7 +1676,7 @@ def main():
     for name, stem, build in cases:
         started = time.time()
         generator = case_random if stem == "random" else CASE_TABLE[stem]
-        scn, result = generator(build, name, seed_of(name))
+        scn, result = generator(build, name, generators.seed_of(name))
         # Without sums.hex, which would take the large cases past the limit
         size = generators.rewrite_case(scn.case, result, out / name, sums=False)
         if size > STIM_LIMIT:

@@ -5,7 +5,10 @@
 the case generators."""
 
 import argparse
+import functools
 import shutil
+import time
+import zlib
 from multiprocessing import Pool
 from pathlib import Path
 
@@ -91,15 +94,31 @@ def rewrite_case(case, result, folder, **options):
     return sum(path.stat().st_size for path in folder.iterdir())
 
 
-def pooled_main(description, cases, header, write):
-    """Command line of a generator whose cases are written in parallel, each
-    by write((name, out)), which returns the lines to print."""
+def seed_of(name):
+    return zlib.crc32(name.encode())
+
+
+def write_job(cases, build, summary, job):
+    """Case (name, out) of a pooled generator, built by build(build name,
+    case name, seed) and written into out. Returns what summary(name,
+    scenario, result, detail, size, seconds) makes of it."""
+    name, out = job
+    started = time.time()
+    scn, result, detail = build(cases[name], name, seed_of(name))
+    size = rewrite_case(scn.case, result, Path(out) / name)
+    return summary(name, scn, result, detail, size, time.time() - started)
+
+
+def pooled_main(description, cases, header, build, summary):
+    """Command line of a generator whose cases, {case name: build name}, are
+    written in parallel by write_job."""
     parser = argparse.ArgumentParser(description=description)
     parser.add_argument("--out", required=True, help="output folder")
     parser.add_argument("--only", action="append", choices=sorted(cases))
     parser.add_argument("-j", "--jobs", type=int, default=2)
     args = parser.parse_args()
     casefile.HEADER = header
+    write = functools.partial(write_job, cases, build, summary)
     jobs = [(name, args.out) for name in args.only or list(cases)]
     if args.jobs > 1 and len(jobs) > 1:
         with Pool(min(args.jobs, len(jobs))) as pool:
