@@ -94,6 +94,9 @@ def rewrite_case(case, result, folder, **options):
     return sum(path.stat().st_size for path in folder.iterdir())
 
 
+# ------------------------------------------------------------------------------
+# Pooled generators
+# ------------------------------------------------------------------------------
 def seed_of(name):
     return zlib.crc32(name.encode())
 

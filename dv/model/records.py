@@ -1,8 +1,9 @@
 # ==============================================================================
 # records.py : record dumps and truth files of the accuracy scripts
 # ==============================================================================
-"""Reading of record dumps and truth files, and the figures that the surface,
-bottom and depth accuracy scripts print in common."""
+"""Record dumps and truth files as the surface, bottom and depth accuracy
+scripts read them, and the figures and command line that the surface and
+bottom scripts share."""
 
 import argparse
 import math
