@@ -30,11 +30,7 @@ SNR_BANDS = (20.0, 23.0, 26.0, 30.0, 35.0, 40.0)
 # Truth flags whose records are also shown as a group
 GROUPS = ("CLEAR", "COASTAL", "TURBID", "NIR_OFF", "NIR_EMPTY", "SURF_CLIPPED", "GREEN_CLIPPED")
 
-FLAG_NAMES = [
-    "NO_SURFACE", "SURF_NIR", "SURF_CLIPPED", "SURF_EDGE", "NO_BOTTOM",
-    "BOT_EDGE", "SHALLOW", "T0_MISSING", "DEFERRED", "TRIG_SKEW",
-    "SAMPLE_INVALID", "NAV_STALE", "SATURATED", "LOST", "FINAL", "START_EDGE",
-]
+FLAG_NAMES = records.FLAG_NAMES
 NO_SURFACE = 1 << FLAG_NAMES.index("NO_SURFACE")
 SURF_NIR = 1 << FLAG_NAMES.index("SURF_NIR")
 
@@ -42,8 +38,7 @@ SURF_NIR = 1 << FLAG_NAMES.index("SURF_NIR")
 # ------------------------------------------------------------------------------
 # Inputs
 # ------------------------------------------------------------------------------
-def flag_text(flags):
-    return records.flag_text(flags, FLAG_NAMES)
+flag_text = records.flag_text
 
 
 @dataclass

@@ -51,11 +51,7 @@ BOT_WIDTH_BITS = (213, 6)
 CONF_BITS = (219, 5)
 SCALE = 256.0
 
-FLAG_NAMES = [
-    "NO_SURFACE", "SURF_NIR", "SURF_CLIPPED", "SURF_EDGE", "NO_BOTTOM",
-    "BOT_EDGE", "SHALLOW", "T0_MISSING", "DEFERRED", "TRIG_SKEW",
-    "SAMPLE_INVALID", "NAV_STALE", "SATURATED", "LOST", "FINAL",
-]
+FLAG_NAMES = records.FLAG_NAMES
 FLAG = {name: 1 << bit for bit, name in enumerate(FLAG_NAMES)}
 TOKENS = {"SURF_CLIPPED", "NO_BOTTOM", "SHALLOW", "GATE_END", "BEYOND_GATE", "SUM", "WEAK",
           "CLEAR", "COASTAL", "TURBID", "NIR_OFF", "NIR_EMPTY", "GREEN_CLIPPED"}
@@ -67,8 +63,7 @@ GROUPS = ("CLEAR", "COASTAL", "TURBID", "SURF_CLIPPED", "GREEN_CLIPPED", "SHALLO
 # ------------------------------------------------------------------------------
 # Inputs
 # ------------------------------------------------------------------------------
-def flag_text(flags):
-    return records.flag_text(flags, FLAG_NAMES)
+flag_text = records.flag_text
 
 
 @dataclass

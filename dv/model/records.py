@@ -36,8 +36,15 @@ def field(value, bits):
     return value >> low & ((1 << width) - 1)
 
 
-def flag_text(flags, names):
-    named = [name for bit, name in enumerate(names) if flags >> bit & 1]
+FLAG_NAMES = [
+    "NO_SURFACE", "SURF_NIR", "SURF_CLIPPED", "SURF_EDGE", "NO_BOTTOM",
+    "BOT_EDGE", "SHALLOW", "T0_MISSING", "DEFERRED", "TRIG_SKEW",
+    "SAMPLE_INVALID", "NAV_STALE", "SATURATED", "LOST", "FINAL", "START_EDGE",
+]
+
+
+def flag_text(flags):
+    named = [name for bit, name in enumerate(FLAG_NAMES) if flags >> bit & 1]
     return "|".join(named) if named else "none"
 
 
