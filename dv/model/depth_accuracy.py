@@ -27,8 +27,8 @@ from pathlib import Path
 
 import numpy as np
 
-from records import (FLAGS_BITS, RECORD_DIGITS, SEQ_BITS, WATER_PATH_BITS, InputError, content,
-                     field)
+from records import FLAGS_BITS, WATER_PATH_BITS, InputError, content, field
+from records import read_records as read_dump
 
 # Requirements, use case 3: within 2 mm of float64
 LIMIT_MM = 2.0
@@ -71,18 +71,12 @@ class Truth:
 
 
 def read_records(path):
-    records = []
-    for number, words in content(path):
-        if len(words) < 2 or len(words[1]) != RECORD_DIGITS:
-            raise InputError(f"{path}:{number}: expected DUE RECORD")
-        try:
-            value = int(words[1], 16)
-        except ValueError:
-            raise InputError(f"{path}:{number}: record is not hex") from None
-        records.append(Record(field(value, SEQ_BITS), field(value, FLAGS_BITS),
-                              field(value, WATER_PATH_BITS), field(value, DEPTH_BITS),
-                              signed16(field(value, HORIZ_BITS))))
-    return records
+    """Records of a dump in SEQ order, with the dump checks of the other
+    accuracy scripts."""
+    def make(line, seq, value):
+        return Record(seq, field(value, FLAGS_BITS), field(value, WATER_PATH_BITS),
+                      field(value, DEPTH_BITS), signed16(field(value, HORIZ_BITS)))
+    return list(read_dump(path, "CYCLE RECORD", make).values())
 
 
 def read_truth(path):
