@@ -6,24 +6,48 @@
 # is synthesized again with equivalence stages and fixed unit borders, laid out
 # by laypnr under the OpenROAD flow scripts, checked, proved equal to its RTL
 # unit by unit and simulated at gate level. The steps after synthesis all run
-# even if one of them failed, and the target fails if any did.
+# even if one of them failed, and the target fails if any did. make pnr takes
+# the waveform builds; the SPAD build has targets of its own (pnr-spad).
 
 # ------------------------------------------------------------------------------
 # Settings
 # ------------------------------------------------------------------------------
-PNR_BUILDS    ?= large small
-PNR_DIR       ?= $(BUILD_DIR)/pnr
-PNR_THREADS   ?= 4
-PNR_EXE       ?= $(shell command -v laypnr)
-PNR_CORNERS   := WC BC
-PNR_HOLD_MARGIN := $(shell sed -n 's/^export  *SLR_HOLD_SIGNOFF_MARGIN *= *//p' $(LAYOUT_CONFIG))
-EQ_THREADS    ?= 2
-EQ_WALL       ?= 3600
+PNR_BUILDS      ?= large small
+PNR_SPAD_BUILDS := $(SPAD_BUILD)
+PNR_ALL_BUILDS  := $(sort $(PNR_BUILDS) $(PNR_SPAD_BUILDS))
+PNR_DIR         ?= $(BUILD_DIR)/pnr
+PNR_THREADS     ?= 4
+PNR_EXE         ?= $(shell command -v laypnr)
+PNR_CORNERS     := WC BC
+EQ_THREADS      ?= 2
+EQ_WALL         ?= 3600
+
+# Top, constraints and layout settings of a build
+pnr_is_spad     = $(filter spad%,$(1))
+pnr_top         = $(call top_of,$(1))
+pnr_sdc         = $(if $(call pnr_is_spad,$(1)),$(SPAD_SDC),$(SDC))
+pnr_config      = $(if $(call pnr_is_spad,$(1)),$(SPAD_CONFIG),$(LAYOUT_CONFIG))
+pnr_hold_margin = $(shell sed -n 's/^export  *SLR_HOLD_SIGNOFF_MARGIN *= *//p' $(call pnr_config,$(1)))
 
 # Unit instances proved one by one, each against its RTL module
 EQ_UNITS      := u_rst_sync=slr_rst_sync u_capture=slr_capture u_accum=slr_accum \
                  u_gain=slr_gain u_mfilt=slr_mfilt u_surf=slr_surf u_bottom=slr_bottom \
                  u_range=slr_range u_regs=slr_regs
+
+# The SPAD histogram units are the instances g_beam[N].u_hist of a generate
+# loop over the beams of the shipped build.
+SPAD_BEAMS    := $(shell sed -n 's/^ *localparam  *int  *unsigned  *NUM_BEAMS  *= *\([0-9]*\);.*/\1/p' \
+                   rtl/build/slr_spad_build_shipped.sv)
+EQ_UNITS_SPAD := u_rst_sync=slr_rst_sync u_regs=slr_spad_regs u_frame=slr_spad_frame \
+                 $(foreach beam,$(shell seq 0 $$(($(or $(SPAD_BEAMS),0) - 1))),g_beam[$(beam)].u_hist=slr_spad_hist) \
+                 u_read=slr_spad_read u_pileup=slr_spad_pileup u_pack=slr_spad_pack
+pnr_units       = $(if $(call pnr_is_spad,$(1)),$(EQ_UNITS_SPAD),$(EQ_UNITS))
+pnr_quote       = $(if $(findstring [,$(1)),'$(1)',$(1))
+pnr_units_check = $(if $(call pnr_is_spad,$(1)),@test -n "$(SPAD_BEAMS)" || \
+                   { echo "error: no NUM_BEAMS in rtl/build/slr_spad_build_shipped.sv" >&2; exit 1; })
+
+# Synthesis keeps the waveform units' borders unless it is given other units.
+pnr_synth_units = $(if $(call pnr_is_spad,$(1)), -units '$(sort $(foreach unit,$(EQ_UNITS_SPAD),$(lastword $(subst =, ,$(unit)))))')
 
 # Model case of the gate-level run of each build
 GL_CASE_large := dv/tests/cases/smoke_large
@@ -35,11 +59,11 @@ CELL_MODELS   := $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*
 
 pnr_root       = $(abspath $(PNR_DIR)/$(1))
 pnr_flow_dir   = $(call pnr_root,$(1))/flow
-pnr_logs       = $(call pnr_flow_dir,$(1))/logs/asap7/$(TOP)_$(1)/base
-pnr_reports    = $(call pnr_flow_dir,$(1))/reports/asap7/$(TOP)_$(1)/base
-pnr_results    = $(call pnr_flow_dir,$(1))/results/asap7/$(TOP)_$(1)/base
+pnr_logs       = $(call pnr_flow_dir,$(1))/logs/asap7/$(call pnr_top,$(1))_$(1)/base
+pnr_reports    = $(call pnr_flow_dir,$(1))/reports/asap7/$(call pnr_top,$(1))_$(1)/base
+pnr_results    = $(call pnr_flow_dir,$(1))/results/asap7/$(call pnr_top,$(1))_$(1)/base
 
-.PHONY: $(addprefix pnr-,$(PNR_BUILDS))
+.PHONY: $(addprefix pnr-,$(PNR_ALL_BUILDS))
 
 # One layout at a time, because each takes several GiB and four threads.
 .NOTPARALLEL: pnr
@@ -52,10 +76,10 @@ pnr_results    = $(call pnr_flow_dir,$(1))/results/asap7/$(TOP)_$(1)/base
 # there.
 PNR_STEPS := synth layout check eq gl
 
-.PHONY: $(foreach step,$(PNR_STEPS),$(addprefix pnr-$(step)-,$(PNR_BUILDS)))
-.PHONY: $(addprefix pnr-eq-synth-,$(PNR_BUILDS))
+.PHONY: $(foreach step,$(PNR_STEPS),$(addprefix pnr-$(step)-,$(PNR_ALL_BUILDS)))
+.PHONY: $(addprefix pnr-eq-synth-,$(PNR_ALL_BUILDS))
 
-$(addprefix pnr-,$(PNR_BUILDS)): pnr-%:
+$(addprefix pnr-,$(PNR_ALL_BUILDS)): pnr-%:
 	rm -rf $(call pnr_root,$*)
 	$(MAKE) --no-print-directory pnr-synth-$*
 	status=0; \
@@ -66,54 +90,63 @@ $(addprefix pnr-,$(PNR_BUILDS)): pnr-%:
 	if [ $$status -ne 0 ]; then echo "pnr-$*: FAILED"; else echo "pnr-$*: passed"; fi; \
 	exit $$status
 
-$(addprefix pnr-synth-,$(PNR_BUILDS)): pnr-synth-%:
+$(addprefix pnr-synth-,$(PNR_ALL_BUILDS)): pnr-synth-%:
 	@$(call require,$(call build_list,$*))
-	@$(call require,$(SDC))
+	@$(call require,$(call pnr_sdc,$*))
+	$(call pnr_units_check,$*)
 	@$(foreach library,$(SLOW_LIBS) $(MACRO_LIBS),$(call require,$(library));)
 	rm -rf $(call pnr_root,$*)/synth
 	mkdir -p $(call pnr_root,$*)/synth
-	gatesyn tools/pnr_synth.tcl -stages $(call pnr_root,$*)/synth/stages \
-	  -top $(TOP) -list $(call build_list,$*) -sdc $(SDC) -out $(call pnr_root,$*)/synth \
+	gatesyn tools/pnr_synth.tcl -stages $(call pnr_root,$*)/synth/stages$(call pnr_synth_units,$*) \
+	  -top $(call pnr_top,$*) -list $(call build_list,$*) -sdc $(call pnr_sdc,$*) -out $(call pnr_root,$*)/synth \
 	  -reset $(RESET_PORT) -threads $(PNR_THREADS) \
 	  $(foreach library,$(SLOW_LIBS) $(MACRO_LIBS),-lib $(library)) \
 	  $(foreach pattern,$(DONT_USE),-dont_use '$(pattern)') \
 	  > $(call pnr_root,$*)/synth/synth.log 2>&1
 	grep 'FLOW-040' $(call pnr_root,$*)/synth/synth.log
 
-$(addprefix pnr-layout-,$(PNR_BUILDS)): pnr-layout-%:
-	@$(call require,$(LAYOUT_CONFIG))
-	@$(call require,$(call pnr_root,$*)/synth/$(TOP).v)
+$(addprefix pnr-layout-,$(PNR_ALL_BUILDS)): pnr-layout-%:
+	@$(call require,$(call pnr_config,$*))
+	@$(call require,$(call pnr_root,$*)/synth/$(call pnr_top,$*).v)
 	@test -x "$(PNR_EXE)" || { echo "error: laypnr is not on PATH" >&2; exit 1; }
 	rm -rf $(call pnr_flow_dir,$*)
 	mkdir -p $(call pnr_flow_dir,$*)
 	$(MAKE) -f $(FLOW_HOME)/Makefile -C $(call pnr_flow_dir,$*) \
-	  DESIGN_CONFIG=$(abspath $(LAYOUT_CONFIG)) FLOW_HOME=$(FLOW_HOME) \
-	  SLR_BUILD=$* SLR_NETLIST=$(call pnr_root,$*)/synth/$(TOP).v \
+	  DESIGN_CONFIG=$(abspath $(call pnr_config,$*)) FLOW_HOME=$(FLOW_HOME) \
+	  SLR_BUILD=$* SLR_NETLIST=$(call pnr_root,$*)/synth/$(call pnr_top,$*).v \
 	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_THREADS) \
 	  > $(call pnr_root,$*)/flow.log 2>&1 || \
 	  { tail -n 20 $(call pnr_root,$*)/flow.log; echo "layout failed, see $(call pnr_root,$*)/flow.log"; exit 1; }
 
-$(addprefix pnr-check-,$(PNR_BUILDS)): pnr-check-%:
-	@test -n "$(PNR_HOLD_MARGIN)" || { echo "error: $(LAYOUT_CONFIG) sets no SLR_HOLD_SIGNOFF_MARGIN" >&2; exit 1; }
+$(addprefix pnr-check-,$(PNR_ALL_BUILDS)): pnr-check-%:
+	@test -n "$(call pnr_hold_margin,$*)" || { echo "error: $(call pnr_config,$*) sets no SLR_HOLD_SIGNOFF_MARGIN" >&2; exit 1; }
 	$(PYTHON) tools/pnr_check.py --name "layout of the $* build" --corners $(PNR_CORNERS) \
-	  --hold-margin $(PNR_HOLD_MARGIN) \
+	  --hold-margin $(call pnr_hold_margin,$*) \
 	  --logs $(call pnr_logs,$*) --reports $(call pnr_reports,$*)
 
-$(addprefix pnr-eq-,$(PNR_BUILDS)): pnr-eq-%:
+$(addprefix pnr-eq-,$(PNR_ALL_BUILDS)): pnr-eq-%:
 	@$(call require,$(call pnr_results,$*)/6_final.v)
-	@$(call require,$(call pnr_root,$*)/synth/$(TOP).hier.v)
+	@$(call require,$(call pnr_root,$*)/synth/$(call pnr_top,$*).hier.v)
+	$(call pnr_units_check,$*)
 	$(call eq_run,$*,$(call pnr_results,$*)/6_final.v,eq)
 
 # The same proof on the synthesized netlist, outside make pnr
-$(addprefix pnr-eq-synth-,$(PNR_BUILDS)): pnr-eq-synth-%:
-	@$(call require,$(call pnr_root,$*)/synth/$(TOP).v)
-	@$(call require,$(call pnr_root,$*)/synth/$(TOP).hier.v)
-	$(call eq_run,$*,$(call pnr_root,$*)/synth/$(TOP).v,eq_synth)
+$(addprefix pnr-eq-synth-,$(PNR_ALL_BUILDS)): pnr-eq-synth-%:
+	@$(call require,$(call pnr_root,$*)/synth/$(call pnr_top,$*).v)
+	@$(call require,$(call pnr_root,$*)/synth/$(call pnr_top,$*).hier.v)
+	$(call pnr_units_check,$*)
+	$(call eq_run,$*,$(call pnr_root,$*)/synth/$(call pnr_top,$*).v,eq_synth)
 
-$(addprefix pnr-gl-,$(PNR_BUILDS)): pnr-gl-%:
+$(addprefix pnr-gl-,$(filter-out $(PNR_SPAD_BUILDS),$(PNR_BUILDS))): pnr-gl-%:
 	@$(call require,$(call pnr_root,$*)/synth/$(TOP).v)
 	@$(call require,$(GL_CASE_$*)/case.txt)
 	$(call gl_run,$*)
+
+# The SPAD testbench has no gate-level mode, so this step fails rather than
+# let pnr-spad pass without it.
+$(addprefix pnr-gl-,$(PNR_SPAD_BUILDS)): pnr-gl-%:
+	@echo "error: no gate-level run of the $* build, because its testbench has no gate-level mode" >&2
+	@exit 1
 
 # ------------------------------------------------------------------------------
 # Equivalence
@@ -128,11 +161,11 @@ $(addprefix pnr-gl-,$(PNR_BUILDS)): pnr-gl-%:
 # 0 of every job is a proof.
 # $(1) build, $(2) flat netlist, $(3) folder under the build's folder
 eq_run = \
-  $(PYTHON) tools/pnr_eq.py --netlist $(2) --hier $(call pnr_root,$(1))/synth/$(TOP).hier.v \
-    --file-list $(call build_list,$(1)) --top $(TOP) --clock clk \
+  $(PYTHON) tools/pnr_eq.py --netlist $(2) --hier $(call pnr_root,$(1))/synth/$(call pnr_top,$(1)).hier.v \
+    --file-list $(call build_list,$(1)) --top $(call pnr_top,$(1)) --clock clk \
     $(foreach library,$(SLOW_LIBS) $(MACRO_LIBS),--lib $(library)) \
     $(foreach macro,$(MACROS),--blackbox $(macro)) \
-    $(foreach unit,$(EQ_UNITS),--unit $(unit)) \
+    $(foreach unit,$(call pnr_units,$(1)),--unit $(call pnr_quote,$(unit))) \
     --folder $(call pnr_root,$(1))/$(3) --threads $(EQ_THREADS) --wall $(EQ_WALL) \
     2>&1 | tee $(call pnr_root,$(1))/$(3).log
 

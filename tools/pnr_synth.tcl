@@ -2,8 +2,9 @@
 # pnr_synth.tcl : synthesis for layout with equivalence stages
 # ==============================================================================
 
-# Takes -stages DIR ahead of the options of synth.tcl. The stages guide
-# eqcheck and leave the netlist as synth.tcl writes it.
+# Takes -stages DIR ahead of the options of synth.tcl, then -units LIST where
+# the unit modules are not those of slr_top. The stages guide eqcheck and
+# leave the netlist as synth.tcl writes it.
 if {[lindex $argv 0] ne "-stages" || [llength $argv] < 2} {
   error "pnr_synth.tcl: -stages DIR must come first"
 }
@@ -20,6 +21,13 @@ file mkdir $stages_dir
 set unit_modules {
   slr_rst_sync slr_capture slr_accum slr_gain slr_mfilt
   slr_surf slr_bottom slr_range slr_regs
+}
+if {[lindex $argv 0] eq "-units"} {
+  if {[llength $argv] < 2 || [llength [lindex $argv 1]] == 0} {
+    error "pnr_synth.tcl: -units needs a list of modules"
+  }
+  set unit_modules [lindex $argv 1]
+  set argv [lrange $argv 2 end]
 }
 
 rename read_rtl read_rtl_without_units
