@@ -30,11 +30,14 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # ------------------------------------------------------------------------------
 # Macros
 # ------------------------------------------------------------------------------
-# Each beam's two banks are two fakeregfile_128x64 each.
+# Each beam's two banks are two fakeregfile_128x64 each, 64 macros in all.
 export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 
-export MACRO_PLACE_HALO    = 2 2
+# The macro placer keeps 4 um clear beside each macro and 2 um above and
+# below it. Every pin of fakeregfile_128x64 (about 150 on M4) lies on its
+# left edge, so the wider side channel leaves the router room to reach them.
+export MACRO_PLACE_HALO    = 4 2
 export GDS_ALLOW_EMPTY     = fake.*
 
 # ------------------------------------------------------------------------------
@@ -53,6 +56,11 @@ export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(SLR_DATA_ONLY_TIMING)
 export PRE_IO_PLACEMENT_TCL         = $(SLR_DATA_ONLY_TIMING)
 export PRE_GLOBAL_PLACE_TCL         = $(SLR_DATA_ONLY_TIMING)
 
-export HOLD_SLACK_MARGIN            = 20
+# The routed layout must keep 20 ps of hold slack at both corners (ps, the
+# unit of the cell libraries). Hold is repaired to 40 ps before routing, to
+# leave room for what the routed wires take from it.
+export SLR_HOLD_SIGNOFF_MARGIN      = 20
+export HOLD_SLACK_MARGIN            = 40
 
+# Worst paths and slack of each corner for the sign-off check
 export POST_FINAL_REPORT_TCL        = $(SLR_ROOT)/syn/signoff_report.tcl
