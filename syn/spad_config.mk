@@ -34,11 +34,15 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 
-# The macro placer keeps 4 um clear beside each macro and 2 um above and
-# below it. Every pin of fakeregfile_128x64 (about 150 on M4) lies on its
-# left edge, so the wider side channel leaves the router room to reach them.
+# Every signal pin of fakeregfile_128x64 (about 150 on M4) lies on its left
+# edge. The macro placer keeps the halo width of 4 um clear on that side, to
+# leave the router room to reach them.
 export MACRO_PLACE_HALO    = 4 2
 export GDS_ALLOW_EMPTY     = fake.*
+
+# The placed macros are then set against the M5 tracks, so that the router
+# can reach their pins without spacing faults at the ends of their straps.
+export POST_MACRO_PLACE_TCL = $(SLR_ROOT)/syn/macro_pin_tracks.tcl
 
 # ------------------------------------------------------------------------------
 # Floorplan
