@@ -30,12 +30,19 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # ------------------------------------------------------------------------------
 # Macros
 # ------------------------------------------------------------------------------
-# Each beam's two banks are two fakeregfile_128x64 each.
+# Each beam's two banks are two fakeregfile_128x64 each, 64 macros in all.
 export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 
-export MACRO_PLACE_HALO    = 2 2
+# Every signal pin of fakeregfile_128x64 (about 150 on M4) lies on its left
+# edge. The macro placer keeps the halo width of 4 um clear on that side, to
+# leave the router room to reach them.
+export MACRO_PLACE_HALO    = 4 2
 export GDS_ALLOW_EMPTY     = fake.*
+
+# The placed macros are then set against the M5 tracks, so that the router
+# can reach their pins without spacing faults at the ends of their straps.
+export POST_MACRO_PLACE_TCL = $(SLR_ROOT)/syn/macro_pin_tracks.tcl
 
 # ------------------------------------------------------------------------------
 # Floorplan
@@ -53,6 +60,11 @@ export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(SLR_DATA_ONLY_TIMING)
 export PRE_IO_PLACEMENT_TCL         = $(SLR_DATA_ONLY_TIMING)
 export PRE_GLOBAL_PLACE_TCL         = $(SLR_DATA_ONLY_TIMING)
 
-export HOLD_SLACK_MARGIN            = 20
+# The routed layout must keep 20 ps of hold slack at both corners (ps, the
+# unit of the cell libraries). Hold is repaired to 40 ps before routing, to
+# leave room for what the routed wires take from it.
+export SLR_HOLD_SIGNOFF_MARGIN      = 20
+export HOLD_SLACK_MARGIN            = 40
 
+# Worst paths and slack of each corner for the sign-off check
 export POST_FINAL_REPORT_TCL        = $(SLR_ROOT)/syn/signoff_report.tcl
