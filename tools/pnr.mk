@@ -74,7 +74,7 @@ pnr_results    = $(call pnr_flow_dir,$(1))/results/asap7/$(call pnr_top,$(1))_$(
 # pnr-BUILD runs the steps below in order in a new folder. Each step is also a
 # target of its own, so that a step can be run again on the folder that is
 # there.
-PNR_STEPS := synth layout check eq gl
+PNR_STEPS := synth layout check eq gl gl-routed
 
 .PHONY: $(foreach step,$(PNR_STEPS),$(addprefix pnr-$(step)-,$(PNR_ALL_BUILDS)))
 .PHONY: $(addprefix pnr-eq-synth-,$(PNR_ALL_BUILDS))
@@ -87,6 +87,7 @@ $(addprefix pnr-,$(PNR_ALL_BUILDS)): pnr-%:
 	$(MAKE) --no-print-directory pnr-check-$* || status=1; \
 	$(MAKE) --no-print-directory pnr-eq-$* || status=1; \
 	$(MAKE) --no-print-directory pnr-gl-$* || status=1; \
+	$(MAKE) --no-print-directory pnr-gl-routed-$* || status=1; \
 	if [ $$status -ne 0 ]; then echo "pnr-$*: FAILED"; else echo "pnr-$*: passed"; fi; \
 	exit $$status
 
@@ -140,12 +141,17 @@ $(addprefix pnr-eq-synth-,$(PNR_ALL_BUILDS)): pnr-eq-synth-%:
 $(addprefix pnr-gl-,$(filter-out $(PNR_SPAD_BUILDS),$(PNR_BUILDS))): pnr-gl-%:
 	@$(call require,$(call pnr_root,$*)/synth/$(TOP).v)
 	@$(call require,$(GL_CASE_$*)/case.txt)
-	$(call gl_run,$*)
+	$(call gl_run,$*,$(call pnr_root,$*)/synth/$(TOP).v,gl)
 
-# The SPAD testbench has no gate-level mode, so this step fails rather than
-# let pnr-spad pass without it.
-$(addprefix pnr-gl-,$(PNR_SPAD_BUILDS)): pnr-gl-%:
-	@echo "error: no gate-level run of the $* build, because its testbench has no gate-level mode" >&2
+$(addprefix pnr-gl-routed-,$(filter-out $(PNR_SPAD_BUILDS),$(PNR_BUILDS))): pnr-gl-routed-%:
+	@$(call require,$(call pnr_results,$*)/6_final.v)
+	@$(call require,$(GL_CASE_$*)/case.txt)
+	$(call gl_run,$*,$(call pnr_results,$*)/6_final.v,gl_routed)
+
+# The SPAD testbench has no gate-level mode, so these steps fail rather than
+# let pnr-spad pass without them.
+$(addprefix pnr-gl-,$(PNR_SPAD_BUILDS)) $(addprefix pnr-gl-routed-,$(PNR_SPAD_BUILDS)):
+	@echo "error: no gate-level run of the $(lastword $(subst -, ,$@)) build, because its testbench has no gate-level mode" >&2
 	@exit 1
 
 # ------------------------------------------------------------------------------
@@ -172,16 +178,17 @@ eq_run = \
 # ------------------------------------------------------------------------------
 # Gate level
 # ------------------------------------------------------------------------------
-# The synthesized netlist with the kit's cell models, from unknown values, on
-# the top-level testbench built by dv/gl/gl.f. The run passes only with exit
-# 0, TEST PASSED and cycles checked after reset.
+# The synthesized or routed netlist with the kit's cell models, from unknown
+# values, on the top-level testbench built by dv/gl/gl.f. The run passes only
+# with exit 0, TEST PASSED and cycles checked after reset.
+# $(1) build, $(2) netlist, $(3) folder under the build's folder
 gl_run = \
-  gl_dir=$(call pnr_root,$(1))/gl; \
+  gl_dir=$(call pnr_root,$(1))/$(3); \
   rm -rf $$gl_dir; mkdir -p $$gl_dir; \
   code=0; \
   poppy sim --timescale 1ns/1ps -nospecify --threads 1 --cache $$gl_dir/cache \
     rtl/build/slr_build_$(1).sv -f $(GL_LIST) $(CELL_MODELS) \
-    $(call pnr_root,$(1))/synth/$(TOP).v --top tb --seed $(GL_SEED) +case=$(GL_CASE_$(1)) \
+    $(2) --top tb --seed $(GL_SEED) +case=$(GL_CASE_$(1)) \
     > $$gl_dir/sim.log 2>&1 || code=$$?; \
   tail -n 4 $$gl_dir/sim.log; echo "simulator exit $$code"; \
   test $$code -eq 0 && grep -q '^TEST PASSED' $$gl_dir/sim.log && \
