@@ -2,11 +2,9 @@
 // tb_spad.f : SPAD top-level testbench sources
 // ==============================================================================
 
+-f dv/common/tb_common.f
 +incdir+dv/spad_tb
 dv/spad_tb/tb_spad_pkg.sv
-dv/spad_tb/chk/tb_spad_axil_chk.sv
-dv/spad_tb/chk/tb_spad_stream_chk.sv
-dv/spad_tb/chk/tb_spad_reset_chk.sv
 dv/spad_tb/chk/tb_spad_bank_chk.sv
 dv/spad_tb/chk/tb_spad_credit_chk.sv
 dv/spad_tb/chk/tb_spad_order_chk.sv

@@ -2,32 +2,26 @@
 // tb_spad.sv : top-level testbench of slr_spad_top
 // ============================================================================
 
-`include "tb_spad_macros.svh"
+`include "tb_macros.svh"
 
 module tb_spad;
 
   import slr_spad_pkg::*;
+  import tb_common_pkg::*;
   import tb_spad_pkg::*;
 
   // --------------------------------------------------------------------------
-  // Clock and cycle count
+  // Clock, cycle count and end of test
   // --------------------------------------------------------------------------
   logic   clk;
   longint cycle;
+  logic   stim_done;
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
-
-  // Cycle n ends with rising edge n. Processes woken by that edge still see n.
-  initial begin
-    cycle = 0;
-    forever begin
-      @(posedge clk);
-      cycle <= cycle + 1;
-    end
-  end
+  tb_harness u_harness (
+    .clk  (clk),
+    .cycle(cycle),
+    .done (stim_done)
+  );
 
   // --------------------------------------------------------------------------
   // Ports
@@ -46,29 +40,18 @@ module tb_spad;
   logic                         m_hist_tready;
   logic [HIST_DATA_W-1:0]       m_hist_tdata;
   logic                         m_hist_tlast;
-  logic [ADDR_W-1:0]            s_axil_awaddr;
-  logic                         s_axil_awvalid;
-  logic                         s_axil_awready;
-  logic [DATA_W-1:0]            s_axil_wdata;
-  logic [STRB_W-1:0]            s_axil_wstrb;
-  logic                         s_axil_wvalid;
-  logic                         s_axil_wready;
-  logic [1:0]                   s_axil_bresp;
-  logic                         s_axil_bvalid;
-  logic                         s_axil_bready;
-  logic [ADDR_W-1:0]            s_axil_araddr;
-  logic                         s_axil_arvalid;
-  logic                         s_axil_arready;
-  logic [DATA_W-1:0]            s_axil_rdata;
-  logic [1:0]                   s_axil_rresp;
-  logic                         s_axil_rvalid;
-  logic                         s_axil_rready;
+
+  tb_axil_if #(
+    .ADDR_W(ADDR_W),
+    .DATA_W(DATA_W)
+  ) u_axil (
+    .clk  (clk),
+    .cycle(cycle)
+  );
 
   // --------------------------------------------------------------------------
   // Stimulus
   // --------------------------------------------------------------------------
-  logic   stim_done;
-  longint deadline;
   int     beats_received;
   int     beats_expected;
 
@@ -76,7 +59,6 @@ module tb_spad;
     .clk            (clk),
     .cycle          (cycle),
     .done           (stim_done),
-    .deadline       (deadline),
     .beats_received (beats_received),
     .beats_expected (beats_expected),
     .rst_n          (rst_n),
@@ -87,23 +69,7 @@ module tb_spad;
     .tod_time       (tod_time),
     .m_hist_tvalid  (m_hist_tvalid),
     .m_hist_tready  (m_hist_tready),
-    .s_axil_awaddr  (s_axil_awaddr),
-    .s_axil_awvalid (s_axil_awvalid),
-    .s_axil_awready (s_axil_awready),
-    .s_axil_wdata   (s_axil_wdata),
-    .s_axil_wstrb   (s_axil_wstrb),
-    .s_axil_wvalid  (s_axil_wvalid),
-    .s_axil_wready  (s_axil_wready),
-    .s_axil_bresp   (s_axil_bresp),
-    .s_axil_bvalid  (s_axil_bvalid),
-    .s_axil_bready  (s_axil_bready),
-    .s_axil_araddr  (s_axil_araddr),
-    .s_axil_arvalid (s_axil_arvalid),
-    .s_axil_arready (s_axil_arready),
-    .s_axil_rdata   (s_axil_rdata),
-    .s_axil_rresp   (s_axil_rresp),
-    .s_axil_rvalid  (s_axil_rvalid),
-    .s_axil_rready  (s_axil_rready)
+    .axil           (u_axil)
   );
 
   // --------------------------------------------------------------------------
@@ -121,23 +87,23 @@ module tb_spad;
     .m_hist_tready  (m_hist_tready),
     .m_hist_tdata   (m_hist_tdata),
     .m_hist_tlast   (m_hist_tlast),
-    .s_axil_awaddr  (s_axil_awaddr),
-    .s_axil_awvalid (s_axil_awvalid),
-    .s_axil_awready (s_axil_awready),
-    .s_axil_wdata   (s_axil_wdata),
-    .s_axil_wstrb   (s_axil_wstrb),
-    .s_axil_wvalid  (s_axil_wvalid),
-    .s_axil_wready  (s_axil_wready),
-    .s_axil_bresp   (s_axil_bresp),
-    .s_axil_bvalid  (s_axil_bvalid),
-    .s_axil_bready  (s_axil_bready),
-    .s_axil_araddr  (s_axil_araddr),
-    .s_axil_arvalid (s_axil_arvalid),
-    .s_axil_arready (s_axil_arready),
-    .s_axil_rdata   (s_axil_rdata),
-    .s_axil_rresp   (s_axil_rresp),
-    .s_axil_rvalid  (s_axil_rvalid),
-    .s_axil_rready  (s_axil_rready)
+    .s_axil_awaddr  (u_axil.awaddr),
+    .s_axil_awvalid (u_axil.awvalid),
+    .s_axil_awready (u_axil.awready),
+    .s_axil_wdata   (u_axil.wdata),
+    .s_axil_wstrb   (u_axil.wstrb),
+    .s_axil_wvalid  (u_axil.wvalid),
+    .s_axil_wready  (u_axil.wready),
+    .s_axil_bresp   (u_axil.bresp),
+    .s_axil_bvalid  (u_axil.bvalid),
+    .s_axil_bready  (u_axil.bready),
+    .s_axil_araddr  (u_axil.araddr),
+    .s_axil_arvalid (u_axil.arvalid),
+    .s_axil_arready (u_axil.arready),
+    .s_axil_rdata   (u_axil.rdata),
+    .s_axil_rresp   (u_axil.rresp),
+    .s_axil_rvalid  (u_axil.rvalid),
+    .s_axil_rready  (u_axil.rready)
   );
 
   // --------------------------------------------------------------------------
@@ -156,30 +122,16 @@ module tb_spad;
   );
 
   // --------------------------------------------------------------------------
-  // End of test and cycle watchdog
+  // Reports and verdict
   // --------------------------------------------------------------------------
   initial begin
-    forever begin
-      @(posedge clk);
-      if (stim_done) break;
-      if (cycle > deadline) begin
-        `TB_SPAD_ERROR(("watchdog: cycle %0d passed the deadline of the running command",
-                        cycle))
-        break;
-      end
-    end
-    repeat (4) @(posedge clk);
+    u_harness.wait_end();
     u_beats.report();
     u_dut.u_tb_raw_mon.report();
     u_dut.u_tb_event_chk.report();
     u_dut.u_tb_order_chk.report();
     $display("cycle %0d: %0d errors", cycle, errors);
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-    end
-    $finish;
+    u_harness.finish();
   end
 
 endmodule

@@ -2,10 +2,11 @@
 // tb_spad_beats.sv : histogram stream monitor and expected beat compare
 // ============================================================================
 
-`include "tb_spad_macros.svh"
+`include "tb_macros.svh"
 
 module tb_spad_beats
   import slr_spad_pkg::*;
+  import tb_common_pkg::*;
   import tb_spad_pkg::*;
 (
   input  logic                   clk,
@@ -56,7 +57,7 @@ module tb_spad_beats
 
     file = $fopen({folder, "/expected.txt"}, "r");
     if (file == 0) begin
-      `TB_SPAD_ERROR(("cannot open %s/expected.txt", folder))
+      `TB_ERROR(("cannot open %s/expected.txt", folder))
       return;
     end
     line_number = 0;
@@ -67,7 +68,7 @@ module tb_spad_beats
       beat.line = line_number;
       if (words.size() != 2 || words[0].len() != 64 || !parse_hex(words[0], value) ||
           !(words[1] == "0" || words[1] == "1")) begin
-        `TB_SPAD_ERROR(("expected.txt:%0d: cannot read '%s'", line_number, line))
+        `TB_ERROR(("expected.txt:%0d: cannot read '%s'", line_number, line))
         continue;
       end
       beat.data = value;
@@ -120,22 +121,22 @@ module tb_spad_beats
         if (compare) begin
           if (received >= expected.size()) begin
             mismatches++;
-            `TB_SPAD_ERROR(("cycle %0d: beat %0d is beyond the %0d beats of expected.txt: %s (%s)",
-                            cycle, received, expected.size(), beat_text(beat.data, beat.last),
-                            beat_fields(beat.data, position, beat.last)))
+            `TB_ERROR(("cycle %0d: beat %0d is beyond the %0d beats of expected.txt: %s (%s)",
+                       cycle, received, expected.size(), beat_text(beat.data, beat.last),
+                       beat_fields(beat.data, position, beat.last)))
           end else if (beat.data !== expected[received].data ||
                        beat.last !== expected[received].last) begin
             mismatches++;
             if (mismatches <= REPORT_LIMIT) begin
-              `TB_SPAD_ERROR(("cycle %0d: beat %0d (expected.txt:%0d) differs\n  got      %s\n  expected %s\n  got      %s\n  expected %s",
-                              cycle, received, expected[received].line,
-                              beat_text(beat.data, beat.last),
-                              beat_text(expected[received].data, expected[received].last),
-                              beat_fields(beat.data, position, beat.last),
-                              beat_fields(expected[received].data, position,
-                                          expected[received].last)))
+              `TB_ERROR(("cycle %0d: beat %0d (expected.txt:%0d) differs\n  got      %s\n  expected %s\n  got      %s\n  expected %s",
+                         cycle, received, expected[received].line,
+                         beat_text(beat.data, beat.last),
+                         beat_text(expected[received].data, expected[received].last),
+                         beat_fields(beat.data, position, beat.last),
+                         beat_fields(expected[received].data, position,
+                                     expected[received].last)))
             end else begin
-              tb_spad_pkg::errors++;
+              tb_common_pkg::errors++;
             end
           end
         end

@@ -18,7 +18,6 @@ package tb_spad_pkg;
   localparam int     ADDR_W           = AXIL_ADDR_W;
   localparam int     DATA_W           = AXIL_DATA_W;
   localparam int     STRB_W           = AXIL_DATA_W / 8;
-  localparam longint RESPONSE_TIMEOUT = 256;
   localparam longint QUIET_CYCLES     = 256;
   // Watchdog allowance of every case command on top of its own cycles
   localparam longint COMMAND_SLACK    = 64;
@@ -27,12 +26,6 @@ package tb_spad_pkg;
   localparam longint CLEAR_CYCLES     = longint'(BANK_WORDS);
   localparam longint CLEAR_MARGIN     = 16;
   // verilog_format: on
-
-  // Errors seen by the testbench and its checkers. Set once here and counted
-  // up by every checker, so the initial value is intended.
-  /* verilator lint_off PROCASSINIT */
-  int unsigned errors = 0;
-  /* verilator lint_on PROCASSINIT */
 
   // --------------------------------------------------------------------------
   // Register map
@@ -61,9 +54,6 @@ package tb_spad_pkg;
   localparam logic [ADDR_W-1:0] REG_CNT_SATURATED_BINS = 12'h21C;
   localparam logic [ADDR_W-1:0] REG_CNT_FULL_BINS      = 12'h220;
   localparam logic [ADDR_W-1:0] REG_CNT_HISTOGRAMS     = 12'h224;
-
-  localparam logic [1:0]        RESP_OKAY              = 2'b00;
-  localparam logic [1:0]        RESP_SLVERR            = 2'b10;
 
   localparam logic [DATA_W-1:0] CTRL_ENABLE            = 32'h1;
   localparam logic [DATA_W-1:0] CTRL_COMMIT            = 32'h2;
@@ -196,37 +186,6 @@ package tb_spad_pkg;
   // --------------------------------------------------------------------------
   // Text parsing
   // --------------------------------------------------------------------------
-  // Words of a line, up to a # comment. Characters are compared as numbers,
-  // because one simulator reads the escape "\r" as a plain r.
-  localparam byte CHAR_TAB     = 8'h09;
-  localparam byte CHAR_NEWLINE = 8'h0A;
-  localparam byte CHAR_RETURN  = 8'h0D;
-  localparam byte CHAR_SPACE   = 8'h20;
-  localparam byte CHAR_HASH    = 8'h23;
-
-  function automatic void split_words(string line, ref string words[$]);
-    int  start;
-    bit  comment;
-    byte character;
-    words.delete();
-    start   = -1;
-    comment = 1'b0;
-    for (int index = 0; index <= line.len(); index++) begin
-      character = (index < line.len() && !comment) ? line.getc(index) : CHAR_SPACE;
-      if (character == CHAR_HASH) begin
-        comment   = 1'b1;
-        character = CHAR_SPACE;
-      end
-      if (character == CHAR_SPACE || character == CHAR_TAB || character == CHAR_NEWLINE ||
-          character == CHAR_RETURN) begin
-        if (start >= 0) words.push_back(line.substr(start, index - 1));
-        start = -1;
-      end else if (start < 0) begin
-        start = index;
-      end
-    end
-  endfunction
-
   // Hex number of up to 64 digits. Returns 0 on any other character.
   function automatic bit parse_hex(string word, output logic [255:0] value);
     value = '0;

@@ -2,7 +2,7 @@
 // tb_spad_raw_mon.sv : raw words of the readout against raw.txt
 // ============================================================================
 
-`include "tb_spad_macros.svh"
+`include "tb_macros.svh"
 
 // Checkers observe only the fields of the interface structs they need.
 /* verilator lint_off UNUSEDSIGNAL */
@@ -12,6 +12,7 @@
 
 module tb_spad_raw_mon
   import slr_spad_pkg::*;
+  import tb_common_pkg::*;
   import tb_spad_pkg::*;
 (
   input logic            clk,
@@ -64,7 +65,7 @@ module tb_spad_raw_mon
       if (words.size() != 3 || !parse_decimal(words[0], beam) ||
           !parse_decimal(words[1], word) || words[2].len() != 16 ||
           !parse_hex(words[2], value)) begin
-        `TB_SPAD_ERROR(("raw.txt:%0d: cannot read '%s'", line_number, line))
+        `TB_ERROR(("raw.txt:%0d: cannot read '%s'", line_number, line))
         continue;
       end
       entry.beam   = int'(beam);
@@ -99,7 +100,7 @@ module tb_spad_raw_mon
 
   function automatic void structure_error(string text);
     structure_errors++;
-    `TB_SPAD_ERROR(("%s", text))
+    `TB_ERROR(("%s", text))
   endfunction
 
   always @(posedge clk or negedge rst_sync_n) begin
@@ -130,20 +131,20 @@ module tb_spad_raw_mon
           if (compare) begin
             if (next_word >= expected.size()) begin
               mismatches++;
-              `TB_SPAD_ERROR(("raw item %0d (beam %0d word %0d %016h) is beyond the %0d words of raw.txt",
-                              next_word, read_pileup_item.beam, word_index,
-                              read_pileup_item.counts, expected.size()))
+              `TB_ERROR(("raw item %0d (beam %0d word %0d %016h) is beyond the %0d words of raw.txt",
+                         next_word, read_pileup_item.beam, word_index,
+                         read_pileup_item.counts, expected.size()))
             end else if (expected[next_word].beam != int'(read_pileup_item.beam) ||
                          expected[next_word].word != word_index ||
                          expected[next_word].counts !== read_pileup_item.counts) begin
               mismatches++;
               if (mismatches <= REPORT_LIMIT) begin
-                `TB_SPAD_ERROR(("raw item %0d (raw.txt:%0d) differs: got beam %0d word %0d %016h, expected beam %0d word %0d %016h",
-                                next_word, expected[next_word].line, read_pileup_item.beam,
-                                word_index, read_pileup_item.counts, expected[next_word].beam,
-                                expected[next_word].word, expected[next_word].counts))
+                `TB_ERROR(("raw item %0d (raw.txt:%0d) differs: got beam %0d word %0d %016h, expected beam %0d word %0d %016h",
+                           next_word, expected[next_word].line, read_pileup_item.beam,
+                           word_index, read_pileup_item.counts, expected[next_word].beam,
+                           expected[next_word].word, expected[next_word].counts))
               end else begin
-                tb_spad_pkg::errors++;
+                tb_common_pkg::errors++;
               end
             end
             next_word++;
@@ -170,7 +171,7 @@ module tb_spad_raw_mon
 
   function automatic void report();
     if (compare && next_word < expected.size()) begin
-      tb_spad_pkg::errors++;
+      tb_common_pkg::errors++;
       $error("raw.txt: %0d of %0d words not seen, the first at raw.txt:%0d",
              expected.size() - next_word, expected.size(), expected[next_word].line);
     end

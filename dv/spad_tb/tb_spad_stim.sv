@@ -2,20 +2,20 @@
 // tb_spad_stim.sv : case runner and directed tests of the SPAD testbench
 // ============================================================================
 
-`include "tb_spad_macros.svh"
+`include "tb_macros.svh"
 
 // Parsed numbers and the beat helpers of the tests use only some of their bits.
 /* verilator lint_off UNUSEDSIGNAL */
 
 module tb_spad_stim
   import slr_spad_pkg::*;
+  import tb_common_pkg::*;
   import tb_spad_pkg::*;
 (
   input  logic                          clk,
   input  longint                        cycle,
 
   output logic                          done,
-  output longint                        deadline,
   input  int                            beats_received,
   input  int                            beats_expected,
 
@@ -29,30 +29,12 @@ module tb_spad_stim
   input  logic                          m_hist_tvalid,
   output logic                          m_hist_tready,
 
-  output logic [ADDR_W-1:0]             s_axil_awaddr,
-  output logic                          s_axil_awvalid,
-  input  logic                          s_axil_awready,
-  output logic [DATA_W-1:0]             s_axil_wdata,
-  output logic [STRB_W-1:0]             s_axil_wstrb,
-  output logic                          s_axil_wvalid,
-  input  logic                          s_axil_wready,
-  input  logic [1:0]                    s_axil_bresp,
-  input  logic                          s_axil_bvalid,
-  output logic                          s_axil_bready,
-  output logic [ADDR_W-1:0]             s_axil_araddr,
-  output logic                          s_axil_arvalid,
-  input  logic                          s_axil_arready,
-  input  logic [DATA_W-1:0]             s_axil_rdata,
-  input  logic [1:0]                    s_axil_rresp,
-  input  logic                          s_axil_rvalid,
-  output logic                          s_axil_rready
+  tb_axil_if                            axil
 );
 
   string test_name;
   string folder;
   bit    case_mode;
-  bit    test_mode;
-  bit    trace;
 
   // --------------------------------------------------------------------------
   // Drives
@@ -67,28 +49,11 @@ module tb_spad_stim
     logic [BEAMS-1:0]             event_valid;
     logic [BEAMS-1:0][CODE_W-1:0] event_code;
     logic [TOD_W-1:0]             tod;
-    logic [ADDR_W-1:0]            awaddr;
-    logic                         awvalid;
-    logic [DATA_W-1:0]            wdata;
-    logic [STRB_W-1:0]            wstrb;
-    logic                         wvalid;
-    logic                         bready;
-    logic [ADDR_W-1:0]            araddr;
-    logic                         arvalid;
-    logic                         rready;
   } drive_t;
 
   drive_t      drive;
   int          ready_percent;
   int unsigned random_state;
-
-  // xorshift32, so the back-pressure pattern is the same in every simulator
-  function automatic int unsigned next_random(int unsigned state);
-    state ^= state << 13;
-    state ^= state >> 17;
-    state ^= state << 5;
-    return state;
-  endfunction
 
   function automatic void apply_drive();
     rst_n           = drive.rst_n;
@@ -97,15 +62,6 @@ module tb_spad_stim
     tdc_event_valid = drive.event_valid;
     tdc_event_code  = drive.event_code;
     tod_time        = drive.tod;
-    s_axil_awaddr   = drive.awaddr;
-    s_axil_awvalid  = drive.awvalid;
-    s_axil_wdata    = drive.wdata;
-    s_axil_wstrb    = drive.wstrb;
-    s_axil_wvalid   = drive.wvalid;
-    s_axil_bready   = drive.bready;
-    s_axil_araddr   = drive.araddr;
-    s_axil_arvalid  = drive.arvalid;
-    s_axil_rready   = drive.rready;
     random_state    = next_random(random_state);
     if (ready_percent >= 100) begin
       m_hist_tready = 1'b1;
@@ -137,161 +93,8 @@ module tb_spad_stim
   endfunction
 
   function automatic void extend_deadline(longint cycles);
-    if (cycle + cycles + COMMAND_SLACK > deadline) deadline = cycle + cycles + COMMAND_SLACK;
+    push_deadline(cycle + cycles);
   endfunction
-
-  // --------------------------------------------------------------------------
-  // Register port
-  // --------------------------------------------------------------------------
-  // Write with each half presented after its own delay. The response must
-  // rise in the cycle after the later handshake (section 7.1).
-  task automatic axil_write(input logic [ADDR_W-1:0] addr, input logic [DATA_W-1:0] data,
-                            input logic [STRB_W-1:0] strb, input logic [1:0] resp,
-                            input string what = "", input int aw_delay = 0,
-                            input int w_delay = 0, input int b_delay = 0);
-    longint first;
-    longint aw_at;
-    longint w_at;
-    longint b_first;
-    longint later;
-    bit     aw_done;
-    bit     w_done;
-    bit     b_done;
-
-    extend_deadline(RESPONSE_TIMEOUT + longint'(aw_delay) + longint'(w_delay) + longint'(b_delay));
-    first   = cycle + 1;
-    aw_done = 1'b0;
-    w_done  = 1'b0;
-    b_done  = 1'b0;
-    aw_at   = -1;
-    w_at    = -1;
-    b_first = -1;
-    later   = -1;
-    drive.awaddr  = addr;
-    drive.wdata   = data;
-    drive.wstrb   = strb;
-    drive.awvalid = aw_delay == 0;
-    drive.wvalid  = w_delay == 0;
-    drive.bready  = b_delay == 0;
-    while (!b_done) begin
-      next_cycle();
-      if (s_axil_awvalid && s_axil_awready) begin
-        aw_done = 1'b1;
-        aw_at   = cycle;
-      end
-      if (s_axil_wvalid && s_axil_wready) begin
-        w_done = 1'b1;
-        w_at   = cycle;
-      end
-      if (aw_done && w_done && later < 0) later = cycle;
-      if (s_axil_bvalid === 1'b1 && b_first < 0) begin
-        b_first = cycle;
-        if (later < 0 || later == cycle) begin
-          `TB_SPAD_ERROR(("cycle %0d: %s: write response for 0x%03h before both halves were taken",
-                          cycle, what, addr))
-        end
-      end
-      if (later >= 0 && b_first < 0 && cycle == later + 1) begin
-        `TB_SPAD_ERROR(("cycle %0d: %s: no write response for 0x%03h in the cycle after its handshake",
-                        cycle, what, addr))
-      end
-      if (cycle > first + RESPONSE_TIMEOUT) begin
-        `TB_SPAD_ERROR(("cycle %0d: %s: write to 0x%03h not answered after %0d cycles (awready %0b, wready %0b)",
-                        cycle, what, addr, RESPONSE_TIMEOUT, s_axil_awready, s_axil_wready))
-        break;
-      end
-      if (s_axil_bvalid === 1'b1 && s_axil_bready) begin
-        b_done = 1'b1;
-        if (trace) begin
-          $display("cycle %0d: write 0x%03h <- 0x%08h strobe %4b: aw %0d w %0d resp %0d", cycle,
-                   addr, data, strb, aw_at, w_at, s_axil_bresp);
-        end
-        if (s_axil_bresp !== resp) begin
-          `TB_SPAD_ERROR(("cycle %0d: %s: write 0x%08h (strobe %4b) to 0x%03h answered %0d, expected %0d",
-                          cycle, what, data, strb, addr, s_axil_bresp, resp))
-        end
-      end
-      drive.awvalid = !aw_done && (cycle + 1 >= first + longint'(aw_delay));
-      drive.wvalid  = !w_done && (cycle + 1 >= first + longint'(w_delay));
-      drive.bready  = (b_first >= 0) ? (cycle + 1 >= b_first + longint'(b_delay)) : (b_delay == 0);
-    end
-    drive.awvalid = 1'b0;
-    drive.wvalid  = 1'b0;
-    drive.bready  = 1'b1;
-  endtask
-
-  // Read; the response must rise in the cycle after the AR handshake
-  task automatic axil_read(input logic [ADDR_W-1:0] addr, output logic [DATA_W-1:0] data,
-                           input logic [1:0] resp = RESP_OKAY, input string what = "",
-                           input int r_delay = 0);
-    longint first;
-    longint ar_at;
-    longint r_first;
-    bit     r_done;
-
-    extend_deadline(RESPONSE_TIMEOUT + longint'(r_delay));
-    first   = cycle + 1;
-    ar_at   = -1;
-    r_first = -1;
-    r_done  = 1'b0;
-    data    = '0;
-    drive.araddr  = addr;
-    drive.arvalid = 1'b1;
-    drive.rready  = r_delay == 0;
-    while (!r_done) begin
-      next_cycle();
-      if (s_axil_arvalid && s_axil_arready) ar_at = cycle;
-      if (s_axil_rvalid === 1'b1 && r_first < 0) begin
-        r_first = cycle;
-        if (ar_at < 0 || ar_at == cycle) begin
-          `TB_SPAD_ERROR(("cycle %0d: %s: read response for 0x%03h before its address was taken",
-                          cycle, what, addr))
-        end
-      end
-      if (ar_at >= 0 && r_first < 0 && cycle == ar_at + 1) begin
-        `TB_SPAD_ERROR(("cycle %0d: %s: no read response for 0x%03h in the cycle after its handshake",
-                        cycle, what, addr))
-      end
-      if (cycle > first + RESPONSE_TIMEOUT) begin
-        `TB_SPAD_ERROR(("cycle %0d: %s: read of 0x%03h not answered after %0d cycles (arready %0b)",
-                        cycle, what, addr, RESPONSE_TIMEOUT, s_axil_arready))
-        break;
-      end
-      if (s_axil_rvalid === 1'b1 && s_axil_rready) begin
-        r_done = 1'b1;
-        data   = s_axil_rdata;
-        if (trace) begin
-          $display("cycle %0d: read 0x%03h -> 0x%08h: ar %0d resp %0d", cycle, addr, data, ar_at,
-                   s_axil_rresp);
-        end
-        if (s_axil_rresp !== resp) begin
-          `TB_SPAD_ERROR(("cycle %0d: %s: read of 0x%03h answered %0d, expected %0d", cycle, what,
-                          addr, s_axil_rresp, resp))
-        end
-      end
-      drive.arvalid = ar_at < 0;
-      drive.rready  = (r_first >= 0) ? (cycle + 1 >= r_first + longint'(r_delay)) : (r_delay == 0);
-    end
-    drive.arvalid = 1'b0;
-    drive.rready  = 1'b1;
-  endtask
-
-  // Read and compare under a mask
-  task automatic check_read(input logic [ADDR_W-1:0] addr, input logic [DATA_W-1:0] expected,
-                            input string what, input logic [DATA_W-1:0] mask = '1,
-                            input logic [1:0] resp = RESP_OKAY);
-    logic [DATA_W-1:0] data;
-    axil_read(addr, data, resp, what);
-    if ((data & mask) !== (expected & mask)) begin
-      `TB_SPAD_ERROR(("cycle %0d: %s: read of 0x%03h gave 0x%08h, expected 0x%08h under mask 0x%08h",
-                      cycle, what, addr, data, expected, mask))
-    end
-  endtask
-
-  task automatic write_ok(input logic [ADDR_W-1:0] addr, input logic [DATA_W-1:0] data,
-                          input string what);
-    axil_write(addr, data, '1, RESP_OKAY, what);
-  endtask
 
   // --------------------------------------------------------------------------
   // Event bus
@@ -325,19 +128,14 @@ module tb_spad_stim
   task automatic apply_reset(input longint count);
     extend_deadline(count);
     bus_quiet();
-    drive.awvalid = 1'b0;
-    drive.wvalid  = 1'b0;
-    drive.arvalid = 1'b0;
-    drive.bready  = 1'b1;
-    drive.rready  = 1'b1;
-    drive.rst_n   = 1'b0;
+    axil.idle();
+    drive.rst_n = 1'b0;
     for (longint i = 0; i < count; i++) begin
       next_cycle();
-      if (s_axil_awready !== 1'b0 || s_axil_wready !== 1'b0 || s_axil_arready !== 1'b0 ||
-          s_axil_bvalid !== 1'b0 || s_axil_rvalid !== 1'b0 || m_hist_tvalid !== 1'b0) begin
-        `TB_SPAD_ERROR(("cycle %0d: a ready or valid is not low in reset (awready %0b wready %0b arready %0b bvalid %0b rvalid %0b tvalid %0b)",
-                        cycle, s_axil_awready, s_axil_wready, s_axil_arready, s_axil_bvalid,
-                        s_axil_rvalid, m_hist_tvalid))
+      if (!axil.quiet() || m_hist_tvalid !== 1'b0) begin
+        `TB_ERROR(("cycle %0d: a ready or valid is not low in reset (awready %0b wready %0b arready %0b bvalid %0b rvalid %0b tvalid %0b)",
+                   cycle, axil.awready, axil.wready, axil.arready, axil.bvalid, axil.rvalid,
+                   m_hist_tvalid))
       end
     end
     drive.rst_n = 1'b1;
@@ -352,8 +150,8 @@ module tb_spad_stim
     met = 1'b1;
     while (longint'(beats_received) < count) begin
       if (cycle - start >= limit) begin
-        `TB_SPAD_ERROR(("cycle %0d: %s: %0d of %0d beats after %0d cycles", cycle, what,
-                        beats_received, count, limit))
+        `TB_ERROR(("cycle %0d: %s: %0d of %0d beats after %0d cycles", cycle, what,
+                   beats_received, count, limit))
         met = 1'b0;
         return;
       end
@@ -381,7 +179,7 @@ module tb_spad_stim
     line_number = 0;
     file = $fopen({folder, "/meta.txt"}, "r");
     if (file == 0) begin
-      `TB_SPAD_ERROR(("cannot open %s/meta.txt", folder))
+      `TB_ERROR(("cannot open %s/meta.txt", folder))
       return 1'b0;
     end
     while ($fgets(line, file) > 0) begin
@@ -392,29 +190,29 @@ module tb_spad_stim
         "build": begin
           seen_build = 1'b1;
           if (words[1] != BUILD_NAME) begin
-            `TB_SPAD_ERROR(("meta.txt:%0d: case is for build '%s', this build is '%s'",
-                            line_number, words[1], BUILD_NAME))
+            `TB_ERROR(("meta.txt:%0d: case is for build '%s', this build is '%s'",
+                       line_number, words[1], BUILD_NAME))
           end
         end
         "beams": begin
           seen_beams = 1'b1;
           if (!parse_decimal(words[1], number) || number != longint'(BEAMS)) begin
-            `TB_SPAD_ERROR(("meta.txt:%0d: case has '%s' beams, this build %0d", line_number,
-                            words[1], BEAMS))
+            `TB_ERROR(("meta.txt:%0d: case has '%s' beams, this build %0d", line_number,
+                       words[1], BEAMS))
           end
         end
         "tod_base": begin
           seen_tod = parse_hex(words[1], value) && words[1].len() <= 16;
           tod_base = TOD_W'(value);
-          if (!seen_tod) `TB_SPAD_ERROR(("meta.txt:%0d: bad tod_base '%s'", line_number, words[1]))
+          if (!seen_tod) `TB_ERROR(("meta.txt:%0d: bad tod_base '%s'", line_number, words[1]))
         end
         default: ;
       endcase
     end
     $fclose(file);
-    if (!seen_build) `TB_SPAD_ERROR(("meta.txt: no build line"))
-    if (!seen_beams) `TB_SPAD_ERROR(("meta.txt: no beams line"))
-    if (!seen_tod) `TB_SPAD_ERROR(("meta.txt: no tod_base line"))
+    if (!seen_build) `TB_ERROR(("meta.txt: no build line"))
+    if (!seen_beams) `TB_ERROR(("meta.txt: no beams line"))
+    if (!seen_tod) `TB_ERROR(("meta.txt: no tod_base line"))
     return seen_build && seen_beams && seen_tod;
   endfunction
 
@@ -454,7 +252,7 @@ module tb_spad_stim
     if (!read_meta()) return;
     file = $fopen({folder, "/stim.txt"}, "r");
     if (file == 0) begin
-      `TB_SPAD_ERROR(("cannot open %s/stim.txt", folder))
+      `TB_ERROR(("cannot open %s/stim.txt", folder))
       return;
     end
     $display("case %s: build %s, %0d beams, tod_base 0x%0h, %0d expected beats", folder,
@@ -471,7 +269,7 @@ module tb_spad_stim
       case (words[0])
         "reset": begin
           if (!numbers(words, 1, 1, 1'b0, values) || values[0] < 1) begin
-            `TB_SPAD_ERROR(("stim.txt:%0d: bad reset line '%s'", line_number, line))
+            `TB_ERROR(("stim.txt:%0d: bad reset line '%s'", line_number, line))
             stop = 1'b1;
           end else begin
             apply_reset(longint'(values[0]));
@@ -479,7 +277,7 @@ module tb_spad_stim
         end
         "idle": begin
           if (!numbers(words, 1, 1, 1'b0, values)) begin
-            `TB_SPAD_ERROR(("stim.txt:%0d: bad idle line '%s'", line_number, line))
+            `TB_ERROR(("stim.txt:%0d: bad idle line '%s'", line_number, line))
             stop = 1'b1;
           end else begin
             bus_idle(longint'(values[0]));
@@ -489,15 +287,15 @@ module tb_spad_stim
           if (words.size() != 4 + BEAMS || !(words[1] == "0" || words[1] == "1") ||
               !(words[2] == "0" || words[2] == "1") || !parse_hex(words[3], value) ||
               (value >> BEAMS) != 0) begin
-            `TB_SPAD_ERROR(("stim.txt:%0d: bad bus line '%s'", line_number, line))
+            `TB_ERROR(("stim.txt:%0d: bad bus line '%s'", line_number, line))
             stop = 1'b1;
           end else begin
             logic [BEAMS-1:0] valid;
             valid = BEAMS'(value);
             for (int b = 0; b < BEAMS; b++) begin
               if (!parse_hex(words[4+b], value) || (value >> CODE_W) != 0) begin
-                `TB_SPAD_ERROR(("stim.txt:%0d: bad code '%s' of beam %0d", line_number,
-                                words[4+b], b))
+                `TB_ERROR(("stim.txt:%0d: bad code '%s' of beam %0d", line_number,
+                           words[4+b], b))
                 stop = 1'b1;
               end
               codes[b] = CODE_W'(value);
@@ -509,10 +307,10 @@ module tb_spad_stim
           if (!numbers(words, 3, 4, 1'b1, values) || values[0] >> ADDR_W != 0 ||
               values[1] >> DATA_W != 0 || !(values[2] == 0 || values[2] == 2) ||
               (words.size() == 5 && values[3] >> STRB_W != 0)) begin
-            `TB_SPAD_ERROR(("stim.txt:%0d: bad write line '%s'", line_number, line))
+            `TB_ERROR(("stim.txt:%0d: bad write line '%s'", line_number, line))
             stop = 1'b1;
           end else begin
-            axil_write(ADDR_W'(values[0]), DATA_W'(values[1]),
+            axil.write(ADDR_W'(values[0]), DATA_W'(values[1]),
                        (words.size() == 5) ? STRB_W'(values[3]) : '1, 2'(values[2]),
                        $sformatf("stim.txt:%0d", line_number));
           end
@@ -521,17 +319,17 @@ module tb_spad_stim
           if (!numbers(words, 4, 4, 1'b1, values) || values[0] >> ADDR_W != 0 ||
               values[1] >> DATA_W != 0 || values[2] >> DATA_W != 0 || values[2] == 0 ||
               !(values[3] == 0 || values[3] == 2)) begin
-            `TB_SPAD_ERROR(("stim.txt:%0d: bad read line '%s'", line_number, line))
+            `TB_ERROR(("stim.txt:%0d: bad read line '%s'", line_number, line))
             stop = 1'b1;
           end else begin
-            check_read(ADDR_W'(values[0]), DATA_W'(values[1]),
-                       $sformatf("stim.txt:%0d", line_number), DATA_W'(values[2]),
-                       2'(values[3]));
+            axil.check_read(ADDR_W'(values[0]), DATA_W'(values[1]),
+                            $sformatf("stim.txt:%0d", line_number), DATA_W'(values[2]),
+                            2'(values[3]));
           end
         end
         "ready": begin
           if (!numbers(words, 1, 1, 1'b0, values) || values[0] > 100) begin
-            `TB_SPAD_ERROR(("stim.txt:%0d: bad ready line '%s'", line_number, line))
+            `TB_ERROR(("stim.txt:%0d: bad ready line '%s'", line_number, line))
             stop = 1'b1;
           end else begin
             ready_percent = int'(values[0]);
@@ -539,7 +337,7 @@ module tb_spad_stim
         end
         "drain": begin
           if (!numbers(words, 2, 2, 1'b0, values)) begin
-            `TB_SPAD_ERROR(("stim.txt:%0d: bad drain line '%s'", line_number, line))
+            `TB_ERROR(("stim.txt:%0d: bad drain line '%s'", line_number, line))
             stop = 1'b1;
           end else begin
             wait_beats(longint'(values[0]), longint'(values[1]),
@@ -549,8 +347,8 @@ module tb_spad_stim
         end
         "latency": begin
           if (!numbers(words, 1, 1, 1'b0, values) || last_end_cycle < 0) begin
-            `TB_SPAD_ERROR(("stim.txt:%0d: bad latency line '%s', or no shot end before it",
-                            line_number, line))
+            `TB_ERROR(("stim.txt:%0d: bad latency line '%s', or no shot end before it",
+                       line_number, line))
             stop = 1'b1;
           end else begin
             limit = longint'(values[0]);
@@ -561,8 +359,8 @@ module tb_spad_stim
               header_cycle = tb_spad.u_beats.header_after(last_end_cycle);
             end
             if (header_cycle < 0 || header_cycle - last_end_cycle > limit) begin
-              `TB_SPAD_ERROR(("stim.txt:%0d: no header within %0d cycles of the shot end in cycle %0d (first header after it: %0d)",
-                              line_number, limit, last_end_cycle, header_cycle))
+              `TB_ERROR(("stim.txt:%0d: no header within %0d cycles of the shot end in cycle %0d (first header after it: %0d)",
+                         line_number, limit, last_end_cycle, header_cycle))
               stop = header_cycle < 0;
             end else begin
               $display("stim.txt:%0d: header in cycle %0d, %0d cycles after the shot end",
@@ -572,7 +370,7 @@ module tb_spad_stim
         end
         "end": begin
           if (!numbers(words, 1, 1, 1'b0, values)) begin
-            `TB_SPAD_ERROR(("stim.txt:%0d: bad end line '%s'", line_number, line))
+            `TB_ERROR(("stim.txt:%0d: bad end line '%s'", line_number, line))
             stop = 1'b1;
           end else begin
             wait_beats(longint'(beats_expected), longint'(values[0]),
@@ -583,9 +381,9 @@ module tb_spad_stim
               extend_deadline(QUIET_CYCLES);
               wait_cycles(int'(QUIET_CYCLES));
               if (longint'(beats_received) != count) begin
-                `TB_SPAD_ERROR(("stim.txt:%0d end: %0d more beats in the %0d cycles from cycle %0d",
-                                line_number, longint'(beats_received) - count, QUIET_CYCLES,
-                                start))
+                `TB_ERROR(("stim.txt:%0d end: %0d more beats in the %0d cycles from cycle %0d",
+                           line_number, longint'(beats_received) - count, QUIET_CYCLES,
+                           start))
               end
             end
             stop  = !met;
@@ -593,13 +391,13 @@ module tb_spad_stim
           end
         end
         default: begin
-          `TB_SPAD_ERROR(("stim.txt:%0d: unknown command '%s'", line_number, words[0]))
+          `TB_ERROR(("stim.txt:%0d: unknown command '%s'", line_number, words[0]))
           stop = 1'b1;
         end
       endcase
     end
     $fclose(file);
-    if (!ended) `TB_SPAD_ERROR(("stim.txt: no end line, or the run stopped before it"))
+    if (!ended) `TB_ERROR(("stim.txt: no end line, or the run stopped before it"))
   endtask
 
   // --------------------------------------------------------------------------
@@ -614,11 +412,11 @@ module tb_spad_stim
   // Run
   // --------------------------------------------------------------------------
   initial begin
-    case_mode      = $value$plusargs("case=%s", folder);
-    test_mode      = $value$plusargs("test=%s", test_name);
-    trace          = $test$plusargs("axil_trace");
-    done           = 1'b0;
-    deadline       = COMMAND_SLACK;
+    case_mode         = $value$plusargs("case=%s", folder);
+    done              = 1'b0;
+    deadline          = COMMAND_SLACK;
+    command_deadlines = 1'b1;
+    command_slack     = COMMAND_SLACK;
     tod_base       = '0;
     tod_count      = 0;
     last_end_cycle = -1;
@@ -627,9 +425,6 @@ module tb_spad_stim
     if (random_state == 0) random_state = 32'h1;
     drive          = '0;
     drive.rst_n    = 1'b1;
-    drive.wstrb    = '1;
-    drive.bready   = 1'b1;
-    drive.rready   = 1'b1;
     apply_drive();
 
     // A falling edge after time 0 starts the asynchronous reset in every
@@ -639,11 +434,9 @@ module tb_spad_stim
     apply_drive();
     next_cycle();
 
-    if (case_mode == test_mode) begin
-      `TB_SPAD_ERROR(("give exactly one of +case=FOLDER and +test=NAME"))
-    end else if (case_mode) begin
+    if (case_mode) begin
       run_case();
-    end else begin
+    end else if ($value$plusargs("test=%s", test_name)) begin
       run_test(test_name);
     end
     done = 1'b1;

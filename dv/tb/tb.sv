@@ -6,27 +6,23 @@
 
 module tb;
 
+  import tb_common_pkg::*;
   import tb_pkg::*;
 
   // --------------------------------------------------------------------------
-  // Clock and cycle count
+  // Clock, cycle count and end of test
   // --------------------------------------------------------------------------
   logic   clk;
   longint cycle;
+  logic   run_done;
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = !clk;
-  end
-
-  // Cycle n ends with rising edge n. Processes woken by that edge still see n.
-  initial begin
-    cycle = FIRST_CYCLE;
-    forever begin
-      @(posedge clk);
-      cycle <= cycle + 1;
-    end
-  end
+  tb_harness #(
+    .FIRST_CYCLE(FIRST_CYCLE)
+  ) u_harness (
+    .clk  (clk),
+    .cycle(cycle),
+    .done (run_done)
+  );
 
   // --------------------------------------------------------------------------
   // Ports
@@ -47,23 +43,15 @@ module tb;
   logic                m_rec_tready;
   logic [RECORD_W-1:0] m_rec_tdata;
   logic                m_rec_tlast;
-  logic [ADDR_W-1:0]   s_axil_awaddr;
-  logic                s_axil_awvalid;
-  logic                s_axil_awready;
-  logic [DATA_W-1:0]   s_axil_wdata;
-  logic [STRB_W-1:0]   s_axil_wstrb;
-  logic                s_axil_wvalid;
-  logic                s_axil_wready;
-  logic [1:0]          s_axil_bresp;
-  logic                s_axil_bvalid;
-  logic                s_axil_bready;
-  logic [ADDR_W-1:0]   s_axil_araddr;
-  logic                s_axil_arvalid;
-  logic                s_axil_arready;
-  logic [DATA_W-1:0]   s_axil_rdata;
-  logic [1:0]          s_axil_rresp;
-  logic                s_axil_rvalid;
-  logic                s_axil_rready;
+
+  // Register port of the directed tests, and of the design
+  tb_axil_if #(
+    .ADDR_W(ADDR_W),
+    .DATA_W(DATA_W)
+  ) u_axil (
+    .clk  (clk),
+    .cycle(cycle)
+  );
 
   // --------------------------------------------------------------------------
   // Model case driver
@@ -109,20 +97,20 @@ module tb;
     .m_rec_tready  (case_rec_tready),
     .s_axil_awaddr (case_awaddr),
     .s_axil_awvalid(case_awvalid),
-    .s_axil_awready(s_axil_awready),
+    .s_axil_awready(u_axil.awready),
     .s_axil_wdata  (case_wdata),
     .s_axil_wstrb  (case_wstrb),
     .s_axil_wvalid (case_wvalid),
-    .s_axil_wready (s_axil_wready),
-    .s_axil_bresp  (s_axil_bresp),
-    .s_axil_bvalid (s_axil_bvalid),
+    .s_axil_wready (u_axil.wready),
+    .s_axil_bresp  (u_axil.bresp),
+    .s_axil_bvalid (u_axil.bvalid),
     .s_axil_bready (case_bready),
     .s_axil_araddr (case_araddr),
     .s_axil_arvalid(case_arvalid),
-    .s_axil_arready(s_axil_arready),
-    .s_axil_rdata  (s_axil_rdata),
-    .s_axil_rresp  (s_axil_rresp),
-    .s_axil_rvalid (s_axil_rvalid),
+    .s_axil_arready(u_axil.arready),
+    .s_axil_rdata  (u_axil.rdata),
+    .s_axil_rresp  (u_axil.rresp),
+    .s_axil_rvalid (u_axil.rvalid),
     .s_axil_rready (case_rready)
   );
 
@@ -141,15 +129,6 @@ module tb;
   logic                test_nav_tvalid;
   logic [NAV_W-1:0]    test_nav_tdata;
   logic                test_rec_tready;
-  logic [ADDR_W-1:0]   test_awaddr;
-  logic                test_awvalid;
-  logic [DATA_W-1:0]   test_wdata;
-  logic [STRB_W-1:0]   test_wstrb;
-  logic                test_wvalid;
-  logic                test_bready;
-  logic [ADDR_W-1:0]   test_araddr;
-  logic                test_arvalid;
-  logic                test_rready;
 
   tb_directed u_directed (
     .clk            (clk),
@@ -170,23 +149,7 @@ module tb;
     .s_nav_tdata    (test_nav_tdata),
     .m_rec_tvalid   (m_rec_tvalid),
     .m_rec_tready   (test_rec_tready),
-    .s_axil_awaddr  (test_awaddr),
-    .s_axil_awvalid (test_awvalid),
-    .s_axil_awready (s_axil_awready),
-    .s_axil_wdata   (test_wdata),
-    .s_axil_wstrb   (test_wstrb),
-    .s_axil_wvalid  (test_wvalid),
-    .s_axil_wready  (s_axil_wready),
-    .s_axil_bresp   (s_axil_bresp),
-    .s_axil_bvalid  (s_axil_bvalid),
-    .s_axil_bready  (test_bready),
-    .s_axil_araddr  (test_araddr),
-    .s_axil_arvalid (test_arvalid),
-    .s_axil_arready (s_axil_arready),
-    .s_axil_rdata   (s_axil_rdata),
-    .s_axil_rresp   (s_axil_rresp),
-    .s_axil_rvalid  (s_axil_rvalid),
-    .s_axil_rready  (test_rready)
+    .axil           (u_axil)
   );
 
   // --------------------------------------------------------------------------
@@ -202,15 +165,6 @@ module tb;
   assign s_nav_tvalid   = case_active ? case_nav_tvalid : test_nav_tvalid;
   assign s_nav_tdata    = case_active ? case_nav_tdata : test_nav_tdata;
   assign m_rec_tready   = case_active ? case_rec_tready : test_rec_tready;
-  assign s_axil_awaddr  = case_active ? case_awaddr : test_awaddr;
-  assign s_axil_awvalid = case_active ? case_awvalid : test_awvalid;
-  assign s_axil_wdata   = case_active ? case_wdata : test_wdata;
-  assign s_axil_wstrb   = case_active ? case_wstrb : test_wstrb;
-  assign s_axil_wvalid  = case_active ? case_wvalid : test_wvalid;
-  assign s_axil_bready  = case_active ? case_bready : test_bready;
-  assign s_axil_araddr  = case_active ? case_araddr : test_araddr;
-  assign s_axil_arvalid = case_active ? case_arvalid : test_arvalid;
-  assign s_axil_rready  = case_active ? case_rready : test_rready;
 
   // --------------------------------------------------------------------------
   // Design under test
@@ -233,23 +187,23 @@ module tb;
     .m_rec_tready   (m_rec_tready),
     .m_rec_tdata    (m_rec_tdata),
     .m_rec_tlast    (m_rec_tlast),
-    .s_axil_awaddr  (s_axil_awaddr),
-    .s_axil_awvalid (s_axil_awvalid),
-    .s_axil_awready (s_axil_awready),
-    .s_axil_wdata   (s_axil_wdata),
-    .s_axil_wstrb   (s_axil_wstrb),
-    .s_axil_wvalid  (s_axil_wvalid),
-    .s_axil_wready  (s_axil_wready),
-    .s_axil_bresp   (s_axil_bresp),
-    .s_axil_bvalid  (s_axil_bvalid),
-    .s_axil_bready  (s_axil_bready),
-    .s_axil_araddr  (s_axil_araddr),
-    .s_axil_arvalid (s_axil_arvalid),
-    .s_axil_arready (s_axil_arready),
-    .s_axil_rdata   (s_axil_rdata),
-    .s_axil_rresp   (s_axil_rresp),
-    .s_axil_rvalid  (s_axil_rvalid),
-    .s_axil_rready  (s_axil_rready)
+    .s_axil_awaddr  (case_active ? case_awaddr : u_axil.awaddr),
+    .s_axil_awvalid (case_active ? case_awvalid : u_axil.awvalid),
+    .s_axil_awready (u_axil.awready),
+    .s_axil_wdata   (case_active ? case_wdata : u_axil.wdata),
+    .s_axil_wstrb   (case_active ? case_wstrb : u_axil.wstrb),
+    .s_axil_wvalid  (case_active ? case_wvalid : u_axil.wvalid),
+    .s_axil_wready  (u_axil.wready),
+    .s_axil_bresp   (u_axil.bresp),
+    .s_axil_bvalid  (u_axil.bvalid),
+    .s_axil_bready  (case_active ? case_bready : u_axil.bready),
+    .s_axil_araddr  (case_active ? case_araddr : u_axil.araddr),
+    .s_axil_arvalid (case_active ? case_arvalid : u_axil.arvalid),
+    .s_axil_arready (u_axil.arready),
+    .s_axil_rdata   (u_axil.rdata),
+    .s_axil_rresp   (u_axil.rresp),
+    .s_axil_rvalid  (u_axil.rvalid),
+    .s_axil_rready  (case_active ? case_rready : u_axil.rready)
   );
 
   // --------------------------------------------------------------------------
@@ -277,26 +231,16 @@ module tb;
   );
 
   // --------------------------------------------------------------------------
-  // End of test and watchdog
+  // End of test
   // --------------------------------------------------------------------------
+  assign run_done = case_active ?
+                    case_done && records_received + records_lost >= records_expected : test_done;
+
+  // The limits are the first cycle a run may not reach
   initial begin
-    longint limit;
     #2;
-    if (case_active === test_active) begin
-      `TB_ERROR(("give exactly one of +case=FOLDER and +test=NAME"))
-      $display("TEST FAILED");
-      $finish;
-    end
-    limit = case_active ? case_cycle_limit : DIRECTED_LIMIT;
-    forever begin
-      @(posedge clk);
-      if (case_active ? (case_done && records_received + records_lost >= records_expected) : test_done) break;
-      if (cycle >= limit) begin
-        `TB_ERROR(("watchdog: test not finished after %0d cycles", cycle))
-        break;
-      end
-    end
-    repeat (4) @(posedge clk);
+    deadline = (case_active ? case_cycle_limit : DIRECTED_LIMIT) - 1;
+    u_harness.wait_end();
 `ifndef SLR_GATE_LEVEL
     u_dut.u_accum.u_tb_accum_mon.report();
 `endif
@@ -306,12 +250,7 @@ module tb;
     end
     $display("cycle %0d: %0d records received, %0d lost at resets, %0d shot sequence numbers",
              cycle, records_received, records_lost, announced_total);
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-    end
-    $finish;
+    u_harness.finish();
   end
 
 endmodule

@@ -5,6 +5,7 @@
 `include "tb_macros.svh"
 
 module tb_case
+  import tb_common_pkg::*;
   import tb_pkg::*;
 (
   input  logic                  clk,
@@ -312,14 +313,6 @@ module tb_case
   function automatic stim_t stimulus(longint at);
     if (at < 0 || at >= longint'(STIM_DEPTH)) return idle_word;
     return stim_memory[int'(at)];
-  endfunction
-
-  // xorshift32, so the back-pressure pattern is the same in every simulator
-  function automatic int unsigned next_random(int unsigned state);
-    state ^= state << 13;
-    state ^= state >> 17;
-    state ^= state << 5;
-    return state;
   endfunction
 
   // tb connects no s_nav_tready to this module, so the port is read at the top

@@ -35,15 +35,13 @@ module tb_monitor
   // --------------------------------------------------------------------------
   // Internal reset as the ports see it
   // --------------------------------------------------------------------------
-  logic [1:0] reset_sync;
+  logic port_reset;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reset_sync <= 2'b00;
-    end else begin
-      reset_sync <= {reset_sync[0], 1'b1};
-    end
-  end
+  tb_reset_mirror u_reset (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .in_reset(port_reset)
+  );
 
   // --------------------------------------------------------------------------
   // Expected records
@@ -135,7 +133,7 @@ module tb_monitor
     forever begin
       @(posedge clk);
       at       = cycle;
-      in_reset = !reset_sync[1];
+      in_reset = port_reset;
 
       if (in_reset) begin
         // Records in the queue when the reset starts are lost. A record due in

@@ -53,9 +53,6 @@ package tb_pkg;
   localparam int     TABLE_RESPONSE_LIMIT = 32;
   localparam int     IDLE_COMMIT_LIMIT    = 16;
 
-  // Errors seen by the testbench and its checkers
-  int unsigned errors = 0;
-
   // --------------------------------------------------------------------------
   // Register map
   // --------------------------------------------------------------------------
@@ -102,9 +99,6 @@ package tb_pkg;
   localparam int TABLE_WORDS   = 512;
 
   localparam logic [DATA_W-1:0] ID_VALUE = 32'h534C_5250;
-
-  localparam logic [1:0] RESP_OKAY   = 2'b00;
-  localparam logic [1:0] RESP_SLVERR = 2'b10;
 
   localparam logic [DATA_W-1:0] CTRL_ENABLE = 32'h1;
   localparam logic [DATA_W-1:0] CTRL_COMMIT = 32'h2;

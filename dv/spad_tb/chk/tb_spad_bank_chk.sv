@@ -2,7 +2,7 @@
 // tb_spad_bank_chk.sv : bank ownership between binning and readout
 // ============================================================================
 
-`include "tb_spad_macros.svh"
+`include "tb_macros.svh"
 
 // Checkers observe only the fields of the interface structs they need.
 /* verilator lint_off UNUSEDSIGNAL */
@@ -66,41 +66,41 @@ module tb_spad_bank_chk
   // Section 7.4: an event never goes to the bank under readout
   a_event_not_in_readout_bank: assert property (@(posedge clk) disable iff (!rst_sync_n)
     event_in_owned_bank == '0)
-  else `TB_SPAD_ERROR(("frame_hist_event to bank %0d under readout, beams 0x%0h", owned_bank,
-                       event_in_owned_bank))
+  else `TB_ERROR(("frame_hist_event to bank %0d under readout, beams 0x%0h", owned_bank,
+                  event_in_owned_bank))
 
   // Section 4.4: a histogram is handed over only while no bank is under readout
   a_one_bank_in_readout: assert property (@(posedge clk) disable iff (!rst_sync_n)
     frame_read_desc_valid |-> !under_readout)
-  else `TB_SPAD_ERROR(("handover of bank %0d while bank %0d is under readout",
-                       frame_read_desc.bank, readout_bank))
+  else `TB_ERROR(("handover of bank %0d while bank %0d is under readout",
+                  frame_read_desc.bank, readout_bank))
 
   // Section 4.4: only the bank under readout is freed
   a_done_after_handover: assert property (@(posedge clk) disable iff (!rst_sync_n)
     read_frame_done |-> under_readout)
-  else `TB_SPAD_ERROR(("read_frame_done with no bank under readout"))
+  else `TB_ERROR(("read_frame_done with no bank under readout"))
 
   // Section 8: readout reads and clears touch the bank under readout only
   a_read_in_owned_bank: assert property (@(posedge clk) disable iff (!rst_sync_n)
     read_hist_rd_cmd.valid |-> owned && read_hist_rd_cmd.bank == owned_bank)
-  else `TB_SPAD_ERROR(("read of bank %0d word %0d outside the bank under readout",
-                       read_hist_rd_cmd.bank, read_hist_rd_cmd.word))
+  else `TB_ERROR(("read of bank %0d word %0d outside the bank under readout",
+                  read_hist_rd_cmd.bank, read_hist_rd_cmd.word))
 
   a_clear_in_owned_bank: assert property (@(posedge clk) disable iff (!rst_sync_n)
     read_hist_clr_cmd.valid |-> owned && read_hist_clr_cmd.bank == owned_bank)
-  else `TB_SPAD_ERROR(("clear of bank %0d word %0d outside the bank under readout",
-                       read_hist_clr_cmd.bank, read_hist_clr_cmd.word))
+  else `TB_ERROR(("clear of bank %0d word %0d outside the bank under readout",
+                  read_hist_clr_cmd.bank, read_hist_clr_cmd.word))
 
   // Section 3: no event is stored and no histogram handed over before the
   // clear after reset has ended
   a_no_event_in_clear: assert property (@(posedge clk) disable iff (!rst_sync_n)
     read_hist_init_clear || !read_frame_init_done |-> !any_event && !frame_read_desc_valid)
-  else `TB_SPAD_ERROR(("stored event or handover while the banks are cleared after reset"))
+  else `TB_ERROR(("stored event or handover while the banks are cleared after reset"))
 
   // Section 3: the clear after reset runs once, before init_done
   a_init_clear_before_done: assert property (@(posedge clk) disable iff (!rst_sync_n)
     read_frame_init_done |=> read_frame_init_done && !read_hist_init_clear)
-  else `TB_SPAD_ERROR(("read_frame_init_done fell, or a bank clear after it"))
+  else `TB_ERROR(("read_frame_init_done fell, or a bank clear after it"))
 
   // --------------------------------------------------------------------------
   // Cover points

@@ -2,46 +2,37 @@
 // tb_spad_bind.sv : checkers and raw monitor bound into slr_spad_top
 // ============================================================================
 
-bind slr_spad_top tb_spad_axil_chk u_tb_axil_chk (
-  .clk           (clk),
-  .rst_n         (rst_n),
-  .s_axil_awaddr (s_axil_awaddr),
-  .s_axil_awvalid(s_axil_awvalid),
-  .s_axil_awready(s_axil_awready),
-  .s_axil_wdata  (s_axil_wdata),
-  .s_axil_wstrb  (s_axil_wstrb),
-  .s_axil_wvalid (s_axil_wvalid),
-  .s_axil_wready (s_axil_wready),
-  .s_axil_bresp  (s_axil_bresp),
-  .s_axil_bvalid (s_axil_bvalid),
-  .s_axil_bready (s_axil_bready),
-  .s_axil_araddr (s_axil_araddr),
-  .s_axil_arvalid(s_axil_arvalid),
-  .s_axil_arready(s_axil_arready),
-  .s_axil_rdata  (s_axil_rdata),
-  .s_axil_rresp  (s_axil_rresp),
-  .s_axil_rvalid (s_axil_rvalid),
-  .s_axil_rready (s_axil_rready)
+// Every register answers in the cycle after its request (section 7.1)
+bind slr_spad_top tb_axil_chk #(
+  .ADDR_W      (tb_spad_pkg::ADDR_W),
+  .DATA_W      (tb_spad_pkg::DATA_W),
+  .EXACT_TIMING(1'b1)
+) u_tb_axil_chk (.*);
+
+// Section 6.1: tvalid held and the beat unchanged until taken
+bind slr_spad_top tb_stream_chk #(
+  .DATA_W     (slr_spad_pkg::HIST_DATA_W),
+  .NAME       ("m_hist"),
+  .SINGLE_BEAT(1'b0),
+  .BEAT_KNOWN (1'b1)
+) u_tb_stream_chk (
+  .clk   (clk),
+  .rst_n (rst_n),
+  .tvalid(m_hist_tvalid),
+  .tready(m_hist_tready),
+  .tdata (m_hist_tdata),
+  .tlast (m_hist_tlast)
 );
 
-bind slr_spad_top tb_spad_stream_chk u_tb_stream_chk (
-  .clk          (clk),
-  .rst_n        (rst_n),
-  .m_hist_tvalid(m_hist_tvalid),
-  .m_hist_tready(m_hist_tready),
-  .m_hist_tdata (m_hist_tdata),
-  .m_hist_tlast (m_hist_tlast)
-);
-
-bind slr_spad_top tb_spad_reset_chk u_tb_reset_chk (
-  .clk           (clk),
-  .rst_n         (rst_n),
-  .s_axil_awready(s_axil_awready),
-  .s_axil_wready (s_axil_wready),
-  .s_axil_arready(s_axil_arready),
-  .s_axil_bvalid (s_axil_bvalid),
-  .s_axil_rvalid (s_axil_rvalid),
-  .m_hist_tvalid (m_hist_tvalid)
+// Section 3: every ready and valid of the ports is low in reset
+bind slr_spad_top tb_reset_chk #(
+  .WIDTH(6),
+  .NAMES("s_axil_awready s_axil_wready s_axil_arready s_axil_bvalid s_axil_rvalid m_hist_tvalid")
+) u_tb_reset_chk (
+  .clk  (clk),
+  .rst_n(rst_n),
+  .quiet({s_axil_awready, s_axil_wready, s_axil_arready, s_axil_bvalid, s_axil_rvalid,
+          m_hist_tvalid})
 );
 
 bind slr_spad_top tb_spad_bank_chk u_tb_bank_chk (

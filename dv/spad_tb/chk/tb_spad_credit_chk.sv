@@ -2,7 +2,7 @@
 // tb_spad_credit_chk.sv : readout credits against the output queue
 // ============================================================================
 
-`include "tb_spad_macros.svh"
+`include "tb_macros.svh"
 
 // Checkers observe only the fields of the interface structs they need.
 /* verilator lint_off UNUSEDSIGNAL */
@@ -55,13 +55,13 @@ module tb_spad_credit_chk
   // Section 8: a credit returns only for a beat that took one
   a_credit_returned_once: assert property (@(posedge clk) disable iff (!rst_sync_n)
     pack_read_credit |-> in_use != '0 || takes)
-  else `TB_SPAD_ERROR(("pack_read_credit with no credit in use"))
+  else `TB_ERROR(("pack_read_credit with no credit in use"))
 
   // Section 6.1: the readout never holds more beats than the queue takes
   a_credit_bound: assert property (@(posedge clk) disable iff (!rst_sync_n)
     in_use_next <= IN_USE_W'(OUT_QUEUE_DEPTH))
-  else `TB_SPAD_ERROR(("%0d credits in use, the output queue holds %0d", in_use_next,
-                       OUT_QUEUE_DEPTH))
+  else `TB_ERROR(("%0d credits in use, the output queue holds %0d", in_use_next,
+                  OUT_QUEUE_DEPTH))
 
   // Every credit in use, so the readout waits for the queue
   c_credits_exhausted: cover property (@(posedge clk) disable iff (!rst_sync_n)

@@ -2,7 +2,7 @@
 // tb_spad_event_chk.sv : port events against stored events, and the drain
 // ============================================================================
 
-`include "tb_spad_macros.svh"
+`include "tb_macros.svh"
 
 // Checkers observe only the fields of the interface structs they need.
 /* verilator lint_off UNUSEDSIGNAL */
@@ -233,12 +233,12 @@ module tb_spad_event_chk
   // gate is stored once, in its bin, in the bank of its histogram
   a_events_conserved: assert property (@(posedge clk) disable iff (!rst_sync_n)
     !conservation_fault)
-  else `TB_SPAD_ERROR(("stored events differ from the events sent (see the event check lines above)"))
+  else `TB_ERROR(("stored events differ from the events sent (see the event check lines above)"))
 
   // Section 4.4: handover at least DRAIN_CYCLES after the closing shot end
   a_handover_drained: assert property (@(posedge clk) disable iff (!rst_sync_n)
     !drain_fault)
-  else `TB_SPAD_ERROR(("histogram handed over before its events drained (see above)"))
+  else `TB_ERROR(("histogram handed over before its events drained (see above)"))
 
   function automatic void report();
     $display("event check: %0d handovers, %0d stored events matched, %0d faults", handovers,

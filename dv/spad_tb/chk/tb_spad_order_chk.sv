@@ -2,7 +2,7 @@
 // tb_spad_order_chk.sv : one histogram out per handover, in order
 // ============================================================================
 
-`include "tb_spad_macros.svh"
+`include "tb_macros.svh"
 
 // Checkers observe only the fields of the interface structs they need.
 /* verilator lint_off UNUSEDSIGNAL */
@@ -155,12 +155,12 @@ module tb_spad_order_chk
   // Section 6.1: packets follow the handovers, beam by beam, tlast on trailers
   a_packets_in_order: assert property (@(posedge clk) disable iff (!rst_sync_n)
     !beat_fault)
-  else `TB_SPAD_ERROR(("histogram beat out of order (see the order check line above)"))
+  else `TB_ERROR(("histogram beat out of order (see the order check line above)"))
 
   // Section 8: one pack_read_done per handover
   a_done_per_handover: assert property (@(posedge clk) disable iff (!rst_sync_n)
     !done_fault)
-  else `TB_SPAD_ERROR(("pack_read_done without a histogram handed over"))
+  else `TB_ERROR(("pack_read_done without a histogram handed over"))
 
   function automatic void report();
     $display("order check: %0d handovers, %0d histograms sent whole, %0d waiting", handovers,

@@ -13,56 +13,56 @@
     reset_block(4, "reset");
 
     // AW before W, W before AW, both together
-    axil_write(REG_GATE_START, 32'h1111, '1, RESP_OKAY, "AW three cycles before W", 0, 3);
-    check_read(REG_GATE_START, 32'h1111, "GATE_START[0] after AW before W");
-    axil_write(REG_GATE_START, 32'h2222, '1, RESP_OKAY, "W three cycles before AW", 3, 0);
-    check_read(REG_GATE_START, 32'h2222, "GATE_START[0] after W before AW");
-    axil_write(REG_GATE_START, 32'h3333, '1, RESP_OKAY, "AW one cycle before W", 0, 1);
-    axil_write(REG_GATE_START, 32'h4444, '1, RESP_OKAY, "W one cycle before AW", 1, 0);
-    check_read(REG_GATE_START, 32'h4444, "GATE_START[0] after W one cycle before AW");
-    axil_write(gate_last, 32'h5555, '1, RESP_OKAY, "AW and W together");
-    check_read(gate_last, 32'h5555, "last GATE_START after AW and W together");
+    axil.write(REG_GATE_START, 32'h1111, '1, RESP_OKAY, "AW three cycles before W", 0, 3);
+    axil.check_read(REG_GATE_START, 32'h1111, "GATE_START[0] after AW before W");
+    axil.write(REG_GATE_START, 32'h2222, '1, RESP_OKAY, "W three cycles before AW", 3, 0);
+    axil.check_read(REG_GATE_START, 32'h2222, "GATE_START[0] after W before AW");
+    axil.write(REG_GATE_START, 32'h3333, '1, RESP_OKAY, "AW one cycle before W", 0, 1);
+    axil.write(REG_GATE_START, 32'h4444, '1, RESP_OKAY, "W one cycle before AW", 1, 0);
+    axil.check_read(REG_GATE_START, 32'h4444, "GATE_START[0] after W one cycle before AW");
+    axil.write(gate_last, 32'h5555, '1, RESP_OKAY, "AW and W together");
+    axil.check_read(gate_last, 32'h5555, "last GATE_START after AW and W together");
 
     // Responses held until taken
-    axil_write(REG_GATE_START, 32'h6666, '1, RESP_OKAY, "B taken four cycles late", 0, 0, 4);
-    axil_write(12'h0FC, 32'h6666, '1, RESP_SLVERR, "SLVERR taken three cycles late", 0, 0, 3);
-    axil_read(REG_GATE_START, data, RESP_OKAY, "R taken four cycles late", 4);
+    axil.write(REG_GATE_START, 32'h6666, '1, RESP_OKAY, "B taken four cycles late", 0, 0, 4);
+    axil.write(12'h0FC, 32'h6666, '1, RESP_SLVERR, "SLVERR taken three cycles late", 0, 0, 3);
+    axil.read(REG_GATE_START, data, RESP_OKAY, "R taken four cycles late", 4);
     if (data !== 32'h6666) begin
-      `TB_SPAD_ERROR(("cycle %0d: late read gave 0x%08h, expected 0x6666", cycle, data))
+      `TB_ERROR(("cycle %0d: late read gave 0x%08h, expected 0x6666", cycle, data))
     end
-    axil_read(12'h0FC, data, RESP_SLVERR, "SLVERR read taken two cycles late", 2);
+    axil.read(12'h0FC, data, RESP_SLVERR, "SLVERR read taken two cycles late", 2);
 
     // A read and a write of one register together: the read sees the old value
     fork
-      axil_write(REG_GATE_START, 32'h7777, '1, RESP_OKAY, "write beside a read");
-      axil_read(REG_GATE_START, data, RESP_OKAY, "read beside a write");
+      axil.write(REG_GATE_START, 32'h7777, '1, RESP_OKAY, "write beside a read");
+      axil.read(REG_GATE_START, data, RESP_OKAY, "read beside a write");
     join
     if (data !== 32'h6666) begin
-      `TB_SPAD_ERROR(("cycle %0d: read beside a write of the same register gave 0x%08h, expected the old 0x6666",
-                      cycle, data))
+      `TB_ERROR(("cycle %0d: read beside a write of the same register gave 0x%08h, expected the old 0x6666",
+                 cycle, data))
     end
-    check_read(REG_GATE_START, 32'h7777, "GATE_START[0] after the write beside a read");
+    axil.check_read(REG_GATE_START, 32'h7777, "GATE_START[0] after the write beside a read");
 
     // A read and a write of different registers, the write split
     fork
-      axil_write(gate_last, 32'h8888, '1, RESP_OKAY, "split write beside a read", 2, 0);
-      axil_read(REG_ID, data, RESP_OKAY, "read beside a split write");
+      axil.write(gate_last, 32'h8888, '1, RESP_OKAY, "split write beside a read", 2, 0);
+      axil.read(REG_ID, data, RESP_OKAY, "read beside a split write");
     join
     if (data !== SPAD_ID) begin
-      `TB_SPAD_ERROR(("cycle %0d: ID beside a write gave 0x%08h", cycle, data))
+      `TB_ERROR(("cycle %0d: ID beside a write gave 0x%08h", cycle, data))
     end
-    check_read(gate_last, 32'h8888, "last GATE_START after the split write");
+    axil.check_read(gate_last, 32'h8888, "last GATE_START after the split write");
 
     // Back to back, with a read waiting for its response across a write
     fork
       begin
-        axil_write(REG_SHOTS, 32'd7, '1, RESP_OKAY, "first of two writes");
-        axil_write(REG_DEAD_BINS, 32'd9, '1, RESP_OKAY, "second of two writes");
+        axil.write(REG_SHOTS, 32'd7, '1, RESP_OKAY, "first of two writes");
+        axil.write(REG_DEAD_BINS, 32'd9, '1, RESP_OKAY, "second of two writes");
       end
-      axil_read(REG_SHOTS, data, RESP_OKAY, "read with R held", 5);
+      axil.read(REG_SHOTS, data, RESP_OKAY, "read with R held", 5);
     join
-    check_read(REG_SHOTS, 32'd7, "SHOTS after back-to-back writes");
-    check_read(REG_DEAD_BINS, 32'd9, "DEAD_BINS after back-to-back writes");
+    axil.check_read(REG_SHOTS, 32'd7, "SHOTS after back-to-back writes");
+    axil.check_read(REG_DEAD_BINS, 32'd9, "DEAD_BINS after back-to-back writes");
   endtask
 
   // --------------------------------------------------------------------------
@@ -77,6 +77,6 @@
       "axil_order":  test_axil_order();
       "drops_saturate": test_drops_saturate();
       "requests_meet":  test_requests_meet();
-      default:       `TB_SPAD_ERROR(("unknown test '%s'", name))
+      default:       `TB_ERROR(("unknown test '%s'", name))
     endcase
   endtask

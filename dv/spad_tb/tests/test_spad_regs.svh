@@ -8,8 +8,7 @@
   longint reset_end;
 
   function automatic bit outputs_low();
-    return s_axil_awready === 1'b0 && s_axil_wready === 1'b0 && s_axil_arready === 1'b0 &&
-           s_axil_bvalid === 1'b0 && s_axil_rvalid === 1'b0 && m_hist_tvalid === 1'b0;
+    return axil.quiet() && m_hist_tvalid === 1'b0;
   endfunction
 
   // The two cycles in which the synchronizer still holds the internal reset.
@@ -18,8 +17,8 @@
     for (int i = 0; i < 2; i++) begin
       next_cycle();
       if (!outputs_low()) begin
-        `TB_SPAD_ERROR(("cycle %0d: %s: a ready or valid is high before the internal reset ends",
-                        cycle, what))
+        `TB_ERROR(("cycle %0d: %s: a ready or valid is high before the internal reset ends",
+                   cycle, what))
       end
     end
     reset_end = cycle + 1;
@@ -34,13 +33,13 @@
   task automatic wait_clear_end(input string what);
     if (cycle < reset_end + CLEAR_CYCLES - 8) begin
       wait_cycles(int'(reset_end + CLEAR_CYCLES - 8 - cycle - 1));
-      check_read(REG_STATUS, STATUS_CLEARING, {what, ": STATUS.CLEARING near the end of the clear"},
-                 STATUS_CLEARING);
+      axil.check_read(REG_STATUS, STATUS_CLEARING, {what, ": STATUS.CLEARING near the end of the clear"},
+                      STATUS_CLEARING);
     end
     if (cycle < reset_end + CLEAR_CYCLES + CLEAR_MARGIN) begin
       wait_cycles(int'(reset_end + CLEAR_CYCLES + CLEAR_MARGIN - cycle));
     end
-    check_read(REG_STATUS, '0, {what, ": STATUS.CLEARING after the clear"}, STATUS_CLEARING);
+    axil.check_read(REG_STATUS, '0, {what, ": STATUS.CLEARING after the clear"}, STATUS_CLEARING);
   endtask
 
   // One event on beam `beam` in each listed output bin of a raw histogram,
@@ -58,7 +57,7 @@
 
   task automatic check_counter(input logic [ADDR_W-1:0] addr, input longint value,
                                input string what);
-    check_read(addr, DATA_W'(value), what);
+    axil.check_read(addr, DATA_W'(value), what);
   endtask
 
   // Beats taken since the monitor's list was last emptied
@@ -74,13 +73,13 @@
     extend_deadline(limit + QUIET_CYCLES);
     while (beats_seen() < count && cycle - start < limit) next_cycle();
     if (beats_seen() < count) begin
-      `TB_SPAD_ERROR(("cycle %0d: %s: %0d of %0d beats after %0d cycles", cycle, what,
-                      beats_seen(), count, limit))
+      `TB_ERROR(("cycle %0d: %s: %0d of %0d beats after %0d cycles", cycle, what,
+                 beats_seen(), count, limit))
       return;
     end
     wait_cycles(int'(QUIET_CYCLES));
     if (beats_seen() != count) begin
-      `TB_SPAD_ERROR(("cycle %0d: %s: %0d beats, expected %0d", cycle, what, beats_seen(), count))
+      `TB_ERROR(("cycle %0d: %s: %0d beats, expected %0d", cycle, what, beats_seen(), count))
     end
   endtask
 
@@ -131,13 +130,13 @@
 
     bin_beats = int'(header.num_bins) / BEAT_BINS;
     if (beats_seen() < first + bin_beats + 2) begin
-      `TB_SPAD_ERROR(("%s: packet from beat %0d incomplete", what, first))
+      `TB_ERROR(("%s: packet from beat %0d incomplete", what, first))
       return;
     end
     data = tb_spad.u_beats.beats[first].data;
     if (data !== HIST_DATA_W'(header) || tb_spad.u_beats.beats[first].last !== 1'b0) begin
-      `TB_SPAD_ERROR(("%s: header beat %0d\n  got      %s\n  expected %s", what, first,
-                      header_text(data), header_text(HIST_DATA_W'(header))))
+      `TB_ERROR(("%s: header beat %0d\n  got      %s\n  expected %s", what, first,
+                 header_text(data), header_text(HIST_DATA_W'(header))))
     end
     for (int q = 0; q < bin_beats; q++) begin
       bin_values = '0;
@@ -148,16 +147,16 @@
       end
       data = tb_spad.u_beats.beats[first+1+q].data;
       if (data !== bin_values || tb_spad.u_beats.beats[first+1+q].last !== 1'b0) begin
-        `TB_SPAD_ERROR(("%s: bin beat %0d of beam %0d\n  got      %064h\n  expected %064h", what, q,
-                        header.beam, data, bin_values))
+        `TB_ERROR(("%s: bin beat %0d of beam %0d\n  got      %064h\n  expected %064h", what, q,
+                   header.beam, data, bin_values))
       end
     end
     data = tb_spad.u_beats.beats[first+1+bin_beats].data;
     if (data !== HIST_DATA_W'(trailer) ||
         tb_spad.u_beats.beats[first+1+bin_beats].last !== 1'b1) begin
-      `TB_SPAD_ERROR(("%s: trailer beat %0d\n  got      %s\n  expected %s", what,
-                      first + 1 + bin_beats, trailer_text(data),
-                      trailer_text(HIST_DATA_W'(trailer))))
+      `TB_ERROR(("%s: trailer beat %0d\n  got      %s\n  expected %s", what,
+                 first + 1 + bin_beats, trailer_text(data),
+                 trailer_text(HIST_DATA_W'(trailer))))
     end
   endtask
 
@@ -170,92 +169,92 @@
     logic [ADDR_W-1:0] unmapped[$];
 
     reset_block(4, "reset");
-    check_read(REG_STATUS, STATUS_CLEARING, "STATUS in the clear after reset");
+    axil.check_read(REG_STATUS, STATUS_CLEARING, "STATUS in the clear after reset");
 
     // Identification
-    check_read(REG_ID, SPAD_ID, "ID");
+    axil.check_read(REG_ID, SPAD_ID, "ID");
     for (int offset = 1; offset < 4; offset++) begin
-      check_read(REG_ID | ADDR_W'(offset), SPAD_ID, "ID, address bits 1:0 ignored");
+      axil.check_read(REG_ID | ADDR_W'(offset), SPAD_ID, "ID, address bits 1:0 ignored");
     end
-    check_read(REG_BUILD, BUILD_VALUE, "BUILD");
-    check_read(REG_RELEASE, RELEASE_VALUE, "RELEASE");
+    axil.check_read(REG_BUILD, BUILD_VALUE, "BUILD");
+    axil.check_read(REG_RELEASE, RELEASE_VALUE, "RELEASE");
 
     // Defaults
     setting_registers(settings);
     read_only_registers(read_only);
-    foreach (settings[i]) check_read(settings[i].addr, settings[i].reset_value,
-                                     {settings[i].name, " default"});
-    foreach (read_only[i]) check_read(read_only[i].addr, read_only[i].reset_value,
-                                      {read_only[i].name, " after reset"});
+    foreach (settings[i]) axil.check_read(settings[i].addr, settings[i].reset_value,
+                                          {settings[i].name, " default"});
+    foreach (read_only[i]) axil.check_read(read_only[i].addr, read_only[i].reset_value,
+                                           {read_only[i].name, " after reset"});
 
     // Clear after reset
     wait_clear_end("bank clear");
-    check_read(REG_STATUS, '0, "STATUS idle after the clear");
+    axil.check_read(REG_STATUS, '0, "STATUS idle after the clear");
 
     // Unused bits read 0 and ignore writes
     foreach (settings[i]) begin
       if (settings[i].addr == REG_CTRL) continue;
-      write_ok(settings[i].addr, '1, {settings[i].name, " all ones"});
-      check_read(settings[i].addr, settings[i].mask, {settings[i].name, " fields of all ones"});
-      write_ok(settings[i].addr, settings[i].reset_value, {settings[i].name, " restored"});
+      axil.write_ok(settings[i].addr, '1, {settings[i].name, " all ones"});
+      axil.check_read(settings[i].addr, settings[i].mask, {settings[i].name, " fields of all ones"});
+      axil.write_ok(settings[i].addr, settings[i].reset_value, {settings[i].name, " restored"});
     end
-    write_ok(REG_CTRL, ~(CTRL_ENABLE | CTRL_COMMIT | CTRL_CLEAR_COUNTERS), "CTRL unused bits");
-    check_read(REG_CTRL, '0, "CTRL after a write of its unused bits");
-    write_ok(REG_CTRL, CTRL_ENABLE, "CTRL.ENABLE");
-    check_read(REG_CTRL, CTRL_ENABLE, "CTRL.ENABLE reads back");
-    write_ok(REG_CTRL, '0, "CTRL.ENABLE off");
-    check_read(REG_CTRL, '0, "CTRL.ENABLE off reads back");
+    axil.write_ok(REG_CTRL, ~(CTRL_ENABLE | CTRL_COMMIT | CTRL_CLEAR_COUNTERS), "CTRL unused bits");
+    axil.check_read(REG_CTRL, '0, "CTRL after a write of its unused bits");
+    axil.write_ok(REG_CTRL, CTRL_ENABLE, "CTRL.ENABLE");
+    axil.check_read(REG_CTRL, CTRL_ENABLE, "CTRL.ENABLE reads back");
+    axil.write_ok(REG_CTRL, '0, "CTRL.ENABLE off");
+    axil.check_read(REG_CTRL, '0, "CTRL.ENABLE off reads back");
 
     // Every gate start register apart
     for (int b = 0; b < BEAMS; b++) begin
-      write_ok(REG_GATE_START + ADDR_W'(4 * b), DATA_W'(16'h1000 + 16'(b * 16'h111)),
-               $sformatf("GATE_START[%0d]", b));
+      axil.write_ok(REG_GATE_START + ADDR_W'(4 * b), DATA_W'(16'h1000 + 16'(b * 16'h111)),
+                    $sformatf("GATE_START[%0d]", b));
     end
     for (int b = 0; b < BEAMS; b++) begin
-      check_read(REG_GATE_START + ADDR_W'(4 * b), DATA_W'(16'h1000 + 16'(b * 16'h111)),
-                 $sformatf("GATE_START[%0d] apart from the others", b));
+      axil.check_read(REG_GATE_START + ADDR_W'(4 * b), DATA_W'(16'h1000 + 16'(b * 16'h111)),
+                      $sformatf("GATE_START[%0d] apart from the others", b));
     end
     for (int b = 0; b < BEAMS; b++) begin
-      write_ok(REG_GATE_START + ADDR_W'(4 * b), '0, $sformatf("GATE_START[%0d] restored", b));
+      axil.write_ok(REG_GATE_START + ADDR_W'(4 * b), '0, $sformatf("GATE_START[%0d] restored", b));
     end
 
     // Byte strobes
-    axil_write(REG_SHOTS, 32'hFFFF_FF05, 4'b0001, RESP_OKAY, "SHOTS byte 0");
-    check_read(REG_SHOTS, 32'h005, "SHOTS after a write of byte 0");
-    axil_write(REG_SHOTS, 32'h0000_0300, 4'b0010, RESP_OKAY, "SHOTS byte 1");
-    check_read(REG_SHOTS, 32'h305, "SHOTS after a write of byte 1");
-    axil_write(REG_SHOTS, 32'h0000_0000, 4'b0000, RESP_OKAY, "SHOTS no strobe");
-    check_read(REG_SHOTS, 32'h305, "SHOTS after a write without strobes");
-    axil_write(REG_SHOTS, 32'hFFFF_FFFF, 4'b1100, RESP_OKAY, "SHOTS bytes 2 and 3");
-    check_read(REG_SHOTS, 32'h305, "SHOTS after a write of its unused bytes");
-    axil_write(REG_GATE_START, 32'h0000_00AB, 4'b0001, RESP_OKAY, "GATE_START[0] byte 0");
-    axil_write(REG_GATE_START, 32'h0000_CD00, 4'b0010, RESP_OKAY, "GATE_START[0] byte 1");
-    check_read(REG_GATE_START, 32'hCDAB, "GATE_START[0] after two byte writes");
-    axil_write(REG_BEAM_MASK, 32'h0, 4'b0001, RESP_OKAY, "BEAM_MASK byte 0");
-    check_read(REG_BEAM_MASK, BEAM_MASK_ALL & 32'hFFFF_FF00, "BEAM_MASK after a write of byte 0");
-    axil_write(REG_CTRL, CTRL_ENABLE, 4'b0000, RESP_OKAY, "CTRL no strobe");
-    check_read(REG_CTRL, '0, "CTRL after a write without strobes");
-    write_ok(REG_SHOTS, 32'd1, "SHOTS restored");
-    write_ok(REG_GATE_START, 32'd0, "GATE_START[0] restored");
-    write_ok(REG_BEAM_MASK, BEAM_MASK_ALL, "BEAM_MASK restored");
+    axil.write(REG_SHOTS, 32'hFFFF_FF05, 4'b0001, RESP_OKAY, "SHOTS byte 0");
+    axil.check_read(REG_SHOTS, 32'h005, "SHOTS after a write of byte 0");
+    axil.write(REG_SHOTS, 32'h0000_0300, 4'b0010, RESP_OKAY, "SHOTS byte 1");
+    axil.check_read(REG_SHOTS, 32'h305, "SHOTS after a write of byte 1");
+    axil.write(REG_SHOTS, 32'h0000_0000, 4'b0000, RESP_OKAY, "SHOTS no strobe");
+    axil.check_read(REG_SHOTS, 32'h305, "SHOTS after a write without strobes");
+    axil.write(REG_SHOTS, 32'hFFFF_FFFF, 4'b1100, RESP_OKAY, "SHOTS bytes 2 and 3");
+    axil.check_read(REG_SHOTS, 32'h305, "SHOTS after a write of its unused bytes");
+    axil.write(REG_GATE_START, 32'h0000_00AB, 4'b0001, RESP_OKAY, "GATE_START[0] byte 0");
+    axil.write(REG_GATE_START, 32'h0000_CD00, 4'b0010, RESP_OKAY, "GATE_START[0] byte 1");
+    axil.check_read(REG_GATE_START, 32'hCDAB, "GATE_START[0] after two byte writes");
+    axil.write(REG_BEAM_MASK, 32'h0, 4'b0001, RESP_OKAY, "BEAM_MASK byte 0");
+    axil.check_read(REG_BEAM_MASK, BEAM_MASK_ALL & 32'hFFFF_FF00, "BEAM_MASK after a write of byte 0");
+    axil.write(REG_CTRL, CTRL_ENABLE, 4'b0000, RESP_OKAY, "CTRL no strobe");
+    axil.check_read(REG_CTRL, '0, "CTRL after a write without strobes");
+    axil.write_ok(REG_SHOTS, 32'd1, "SHOTS restored");
+    axil.write_ok(REG_GATE_START, 32'd0, "GATE_START[0] restored");
+    axil.write_ok(REG_BEAM_MASK, BEAM_MASK_ALL, "BEAM_MASK restored");
 
     // Read-only registers refuse writes and keep their value
     foreach (read_only[i]) begin
-      axil_write(read_only[i].addr, ~read_only[i].reset_value, '1, RESP_SLVERR,
+      axil.write(read_only[i].addr, ~read_only[i].reset_value, '1, RESP_SLVERR,
                  {read_only[i].name, " is read-only"});
-      check_read(read_only[i].addr, read_only[i].reset_value,
-                 {read_only[i].name, " after a refused write"});
+      axil.check_read(read_only[i].addr, read_only[i].reset_value,
+                      {read_only[i].name, " after a refused write"});
     end
 
     // Unmapped addresses
     unmapped_registers(unmapped);
     foreach (unmapped[i]) begin
-      check_read(unmapped[i], '0, $sformatf("unmapped 0x%03h", unmapped[i]), '1, RESP_SLVERR);
-      axil_write(unmapped[i], '1, '1, RESP_SLVERR, $sformatf("unmapped 0x%03h", unmapped[i]));
+      axil.check_read(unmapped[i], '0, $sformatf("unmapped 0x%03h", unmapped[i]), '1, RESP_SLVERR);
+      axil.write(unmapped[i], '1, '1, RESP_SLVERR, $sformatf("unmapped 0x%03h", unmapped[i]));
     end
-    foreach (settings[i]) check_read(settings[i].addr, settings[i].reset_value,
-                                     {settings[i].name, " after the unmapped writes"});
-    check_read(REG_STATUS, '0, "STATUS after the refused writes");
+    foreach (settings[i]) axil.check_read(settings[i].addr, settings[i].reset_value,
+                                          {settings[i].name, " after the unmapped writes"});
+    axil.check_read(REG_STATUS, '0, "STATUS after the refused writes");
   endtask
 
   // --------------------------------------------------------------------------
@@ -286,11 +285,11 @@
   endfunction
 
   task automatic write_settings(input commit_case_t entry);
-    write_ok(REG_SHOTS, entry.shots, {entry.name, ": SHOTS"});
-    write_ok(REG_NUM_BINS, entry.num_bins, {entry.name, ": NUM_BINS"});
-    write_ok(REG_MODE, entry.mode, {entry.name, ": MODE"});
-    write_ok(REG_DEAD_BINS, entry.dead_bins, {entry.name, ": DEAD_BINS"});
-    write_ok(REG_BEAM_MASK, entry.beam_mask, {entry.name, ": BEAM_MASK"});
+    axil.write_ok(REG_SHOTS, entry.shots, {entry.name, ": SHOTS"});
+    axil.write_ok(REG_NUM_BINS, entry.num_bins, {entry.name, ": NUM_BINS"});
+    axil.write_ok(REG_MODE, entry.mode, {entry.name, ": MODE"});
+    axil.write_ok(REG_DEAD_BINS, entry.dead_bins, {entry.name, ": DEAD_BINS"});
+    axil.write_ok(REG_BEAM_MASK, entry.beam_mask, {entry.name, ": BEAM_MASK"});
   endtask
 
   task automatic test_regs_commit();
@@ -336,53 +335,53 @@
                                 BEAM_MASK_ALL, 1'b0));
 
     pending = 1'b0;
-    check_read(REG_STATUS, '0, "STATUS before the first commit");
+    axil.check_read(REG_STATUS, '0, "STATUS before the first commit");
     foreach (cases[i]) begin
       write_settings(cases[i]);
-      axil_write(REG_CTRL, CTRL_COMMIT, '1, cases[i].accepted ? RESP_OKAY : RESP_SLVERR,
+      axil.write(REG_CTRL, CTRL_COMMIT, '1, cases[i].accepted ? RESP_OKAY : RESP_SLVERR,
                  {"COMMIT with ", cases[i].name});
       pending = pending || cases[i].accepted;
-      check_read(REG_STATUS,
-                 (pending ? STATUS_COMMIT_PENDING : '0) |
+      axil.check_read(REG_STATUS,
+                      (pending ? STATUS_COMMIT_PENDING : '0) |
                      (cases[i].accepted ? '0 : STATUS_COMMIT_ERR),
-                 {"STATUS after COMMIT with ", cases[i].name});
-      check_read(REG_CTRL, '0, {"CTRL after COMMIT with ", cases[i].name});
+                      {"STATUS after COMMIT with ", cases[i].name});
+      axil.check_read(REG_CTRL, '0, {"CTRL after COMMIT with ", cases[i].name});
       if (!cases[i].accepted) begin
-        write_ok(REG_STATUS, ~STATUS_COMMIT_ERR, "STATUS write of 0 to COMMIT_ERR");
-        check_read(REG_STATUS, STATUS_COMMIT_ERR, "COMMIT_ERR kept by a write of 0",
-                   STATUS_COMMIT_ERR);
-        write_ok(REG_STATUS, STATUS_COMMIT_ERR, "STATUS W1C of COMMIT_ERR");
-        check_read(REG_STATUS, pending ? STATUS_COMMIT_PENDING : '0,
-                   "STATUS after COMMIT_ERR cleared");
+        axil.write_ok(REG_STATUS, ~STATUS_COMMIT_ERR, "STATUS write of 0 to COMMIT_ERR");
+        axil.check_read(REG_STATUS, STATUS_COMMIT_ERR, "COMMIT_ERR kept by a write of 0",
+                        STATUS_COMMIT_ERR);
+        axil.write_ok(REG_STATUS, STATUS_COMMIT_ERR, "STATUS W1C of COMMIT_ERR");
+        axil.check_read(REG_STATUS, pending ? STATUS_COMMIT_PENDING : '0,
+                        "STATUS after COMMIT_ERR cleared");
       end
     end
-    write_ok(REG_STATUS, '1, "STATUS write of all ones");
-    check_read(REG_STATUS, STATUS_COMMIT_PENDING, "COMMIT_PENDING kept by a write of all ones");
+    axil.write_ok(REG_STATUS, '1, "STATUS write of all ones");
+    axil.check_read(REG_STATUS, STATUS_COMMIT_PENDING, "COMMIT_PENDING kept by a write of all ones");
 
     // The last commit wins: beam 0 only, N = 2, smallest NUM_BINS, raw
     gate = 16'h0123;
     write_settings(commit_case("histogram", 2, BINS_MIN, 0, 1, DATA_W'(1), 1'b1));
-    write_ok(REG_GATE_START, DATA_W'(gate), "GATE_START[0]");
-    write_ok(REG_CTRL, CTRL_COMMIT, "COMMIT of the histogram settings");
-    check_read(REG_STATUS, STATUS_COMMIT_PENDING, "STATUS with the histogram settings staged");
+    axil.write_ok(REG_GATE_START, DATA_W'(gate), "GATE_START[0]");
+    axil.write_ok(REG_CTRL, CTRL_COMMIT, "COMMIT of the histogram settings");
+    axil.check_read(REG_STATUS, STATUS_COMMIT_PENDING, "STATUS with the histogram settings staged");
 
     // Settings written while pending change the software copy only
-    write_ok(REG_SHOTS, 32'd3, "SHOTS rewritten while pending");
-    check_read(REG_SHOTS, 32'd3, "SHOTS software copy");
+    axil.write_ok(REG_SHOTS, 32'd3, "SHOTS rewritten while pending");
+    axil.check_read(REG_SHOTS, 32'd3, "SHOTS software copy");
 
     // A shot start and an event while ENABLE is 0 are ignored
     bus_cycle(1'b1, 1'b0, beam_bit(0), codes_at(0, gate));
     bus_cycle(1'b0, 1'b0, beam_bit(0), codes_at(0, gate));
     bus_idle(4);
-    check_read(REG_SEQ_NEXT, '0, "SEQ_NEXT after a shot start while disabled");
-    check_read(REG_STATUS, STATUS_COMMIT_PENDING, "STATUS after a shot start while disabled");
+    axil.check_read(REG_SEQ_NEXT, '0, "SEQ_NEXT after a shot start while disabled");
+    axil.check_read(REG_STATUS, STATUS_COMMIT_PENDING, "STATUS after a shot start while disabled");
     check_counter(REG_CNT_SHOTS, 0, "CNT_SHOTS after a shot start while disabled");
     check_counter(REG_CNT_FRAMING, 0, "CNT_FRAMING after a shot start while disabled");
     check_counter(REG_CNT_EVENTS_NO_SHOT, 0, "CNT_EVENTS_NO_SHOT after events while disabled");
 
     // Two shots with events on bins 0, 3 (twice, consecutive cycles) and the
     // last bin, one pre-gate event, one beyond the gate and one on a disabled beam
-    write_ok(REG_CTRL, CTRL_ENABLE, "ENABLE");
+    axil.write_ok(REG_CTRL, CTRL_ENABLE, "ENABLE");
     tb_spad.u_beats.forget_beats();
     tod_first = tod_base + TOD_W'(tod_count);
     bus_cycle(1'b1, 1'b0, beam_bit(0), codes_at(0, gate));
@@ -390,12 +389,12 @@
     bus_cycle(1'b0, 1'b0, beam_bit(0), codes_at(0, gate + 16'd3));
     bus_cycle(1'b0, 1'b0, beam_bit(0), codes_at(0, gate - 16'd1));
     bus_idle(2);
-    check_read(REG_STATUS, STATUS_SHOT_OPEN | STATUS_HIST_OPEN,
-               "STATUS in the first shot, commit taken");
-    check_read(REG_SEQ_NEXT, 32'd1, "SEQ_NEXT in the first shot");
+    axil.check_read(REG_STATUS, STATUS_SHOT_OPEN | STATUS_HIST_OPEN,
+                    "STATUS in the first shot, commit taken");
+    axil.check_read(REG_SEQ_NEXT, 32'd1, "SEQ_NEXT in the first shot");
     bus_cycle(1'b0, 1'b1, beam_bit(0), codes_at(0, gate + 16'(BINS_MIN - 1)));
     bus_idle(2);
-    check_read(REG_STATUS, STATUS_HIST_OPEN, "STATUS between the shots");
+    axil.check_read(REG_STATUS, STATUS_HIST_OPEN, "STATUS between the shots");
     bus_cycle(1'b1, 1'b0, '0, '0);
     bus_cycle(1'b0, 1'b0, beam_bit(0), codes_at(0, gate + 16'(BINS_MIN)));
     bus_cycle(1'b0, 1'b1, '0, '0);
@@ -408,8 +407,8 @@
     end
     header_cycle = tb_spad.u_beats.header_after(close_cycle);
     if (header_cycle < 0 || header_cycle - close_cycle > 64) begin
-      `TB_SPAD_ERROR(("cycle %0d: header %0d cycles after the closing shot end (at most 64)",
-                      cycle, header_cycle - close_cycle))
+      `TB_ERROR(("cycle %0d: header %0d cycles after the closing shot end (at most 64)",
+                 cycle, header_cycle - close_cycle))
     end
     wait_packet_beats(beats_per_beam(BINS_MIN), 1000, "packet of beam 0");
     counts.delete();
@@ -421,8 +420,8 @@
 
     // Counters of section 7.2
     events = 4;
-    check_read(REG_STATUS, '0, "STATUS after the histogram");
-    check_read(REG_SEQ_NEXT, 32'd2, "SEQ_NEXT after two shots");
+    axil.check_read(REG_STATUS, '0, "STATUS after the histogram");
+    axil.check_read(REG_SEQ_NEXT, 32'd2, "SEQ_NEXT after two shots");
     check_counter(REG_CNT_SHOTS, 2, "CNT_SHOTS");
     check_counter(REG_CNT_DROPPED_SHOTS, 0, "CNT_DROPPED_SHOTS");
     check_counter(REG_CNT_FRAMING, 0, "CNT_FRAMING");
@@ -440,14 +439,14 @@
     check_counter(REG_CNT_EVENTS_NO_SHOT, 1, "CNT_EVENTS_NO_SHOT after a stray event");
 
     // Clear of the counters
-    write_ok(REG_CTRL, CTRL_ENABLE | CTRL_CLEAR_COUNTERS, "CLEAR_COUNTERS");
-    check_read(REG_CTRL, CTRL_ENABLE, "CTRL after CLEAR_COUNTERS");
+    axil.write_ok(REG_CTRL, CTRL_ENABLE | CTRL_CLEAR_COUNTERS, "CLEAR_COUNTERS");
+    axil.check_read(REG_CTRL, CTRL_ENABLE, "CTRL after CLEAR_COUNTERS");
     check_counter(REG_CNT_SHOTS, 0, "CNT_SHOTS cleared");
     check_counter(REG_CNT_FRAMING, 0, "CNT_FRAMING cleared");
     check_counter(REG_CNT_EVENTS_IN, 0, "CNT_EVENTS_IN cleared");
     check_counter(REG_CNT_EVENTS_OUT, 0, "CNT_EVENTS_OUT cleared");
     check_counter(REG_CNT_EVENTS_NO_SHOT, 0, "CNT_EVENTS_NO_SHOT cleared");
     check_counter(REG_CNT_HISTOGRAMS, 0, "CNT_HISTOGRAMS cleared");
-    check_read(REG_SEQ_NEXT, 32'd2, "SEQ_NEXT is no counter");
-    write_ok(REG_CTRL, '0, "ENABLE off");
+    axil.check_read(REG_SEQ_NEXT, 32'd2, "SEQ_NEXT is no counter");
+    axil.write_ok(REG_CTRL, '0, "ENABLE off");
   endtask

@@ -8,26 +8,26 @@
   task automatic first_cycle_access(input string what);
     logic [DATA_W-1:0] data;
     fork
-      axil_write(REG_SHOTS, 32'd3, '1, RESP_OKAY, {what, ": first-cycle write"});
-      axil_read(REG_SHOTS, data, RESP_OKAY, {what, ": first-cycle read"});
+      axil.write(REG_SHOTS, 32'd3, '1, RESP_OKAY, {what, ": first-cycle write"});
+      axil.read(REG_SHOTS, data, RESP_OKAY, {what, ": first-cycle read"});
       begin
         bus_cycle(1'b1, 1'b0, beam_bit(0), codes_at(0, 16'd5));
         if (cycle != reset_end) begin
-          `TB_SPAD_ERROR(("%s: first cycle is %0d, expected %0d", what, cycle, reset_end))
+          `TB_ERROR(("%s: first cycle is %0d, expected %0d", what, cycle, reset_end))
         end
-        if (s_axil_awready !== 1'b1 || s_axil_wready !== 1'b1 || s_axil_arready !== 1'b1) begin
-          `TB_SPAD_ERROR(("cycle %0d: %s: readies not high in the first cycle after reset (awready %0b wready %0b arready %0b)",
-                          cycle, what, s_axil_awready, s_axil_wready, s_axil_arready))
+        if (axil.awready !== 1'b1 || axil.wready !== 1'b1 || axil.arready !== 1'b1) begin
+          `TB_ERROR(("cycle %0d: %s: readies not high in the first cycle after reset (awready %0b wready %0b arready %0b)",
+                     cycle, what, axil.awready, axil.wready, axil.arready))
         end
         bus_cycle(1'b0, 1'b0, beam_bit(0), codes_at(0, 16'd6));
       end
     join
     if (data !== 32'd1) begin
-      `TB_SPAD_ERROR(("cycle %0d: %s: first-cycle read of SHOTS gave 0x%08h, expected the default 1",
-                      cycle, what, data))
+      `TB_ERROR(("cycle %0d: %s: first-cycle read of SHOTS gave 0x%08h, expected the default 1",
+                 cycle, what, data))
     end
-    check_read(REG_SHOTS, 32'd3, {what, ": SHOTS after the first-cycle write"});
-    check_read(REG_SEQ_NEXT, '0, {what, ": SEQ_NEXT after a shot start while disabled"});
+    axil.check_read(REG_SHOTS, 32'd3, {what, ": SHOTS after the first-cycle write"});
+    axil.check_read(REG_SEQ_NEXT, '0, {what, ": SEQ_NEXT after a shot start while disabled"});
     check_counter(REG_CNT_EVENTS_NO_SHOT, 0, {what, ": events while disabled are ignored"});
     check_counter(REG_CNT_FRAMING, 0, {what, ": shot start while disabled counts nothing"});
   endtask
@@ -38,10 +38,10 @@
     register_t read_only[$];
     setting_registers(settings);
     read_only_registers(read_only);
-    foreach (settings[i]) check_read(settings[i].addr, settings[i].reset_value,
-                                     {what, ": ", settings[i].name});
-    foreach (read_only[i]) check_read(read_only[i].addr, read_only[i].reset_value,
-                                      {what, ": ", read_only[i].name});
+    foreach (settings[i]) axil.check_read(settings[i].addr, settings[i].reset_value,
+                                          {what, ": ", settings[i].name});
+    foreach (read_only[i]) axil.check_read(read_only[i].addr, read_only[i].reset_value,
+                                           {what, ": ", read_only[i].name});
   endtask
 
   // One shot of one histogram (N = 1) with one event per enabled beam in
@@ -83,37 +83,37 @@
 
     // Reset while a histogram accumulates: the clear after reset removes its counts
     wait_clear_end("first clear");
-    write_ok(REG_CTRL, CTRL_ENABLE, "ENABLE");
-    write_ok(REG_SHOTS, 32'd2, "SHOTS 2");
-    write_ok(REG_CTRL, CTRL_ENABLE | CTRL_COMMIT, "COMMIT");
+    axil.write_ok(REG_CTRL, CTRL_ENABLE, "ENABLE");
+    axil.write_ok(REG_SHOTS, 32'd2, "SHOTS 2");
+    axil.write_ok(REG_CTRL, CTRL_ENABLE | CTRL_COMMIT, "COMMIT");
     one_shot_histogram(tod_first);
     bus_idle(2);
-    check_read(REG_STATUS, STATUS_HIST_OPEN, "STATUS with one of two shots taken");
+    axil.check_read(REG_STATUS, STATUS_HIST_OPEN, "STATUS with one of two shots taken");
     reset_block(1, "reset while accumulating");
-    check_read(REG_STATUS, STATUS_CLEARING, "STATUS after the reset while accumulating");
+    axil.check_read(REG_STATUS, STATUS_CLEARING, "STATUS after the reset while accumulating");
     check_defaults("after the reset while accumulating");
 
     // Reset in the middle of a readout, dropped half way through a cycle
     wait_clear_end("second clear");
-    write_ok(REG_CTRL, CTRL_ENABLE, "ENABLE");
+    axil.write_ok(REG_CTRL, CTRL_ENABLE, "ENABLE");
     tb_spad.u_beats.forget_beats();
     one_shot_histogram(tod_first);
     bus_idle(16);
-    check_read(REG_STATUS, STATUS_READOUT_BUSY, "STATUS.READOUT_BUSY in the readout",
-               STATUS_READOUT_BUSY);
+    axil.check_read(REG_STATUS, STATUS_READOUT_BUSY, "STATUS.READOUT_BUSY in the readout",
+                    STATUS_READOUT_BUSY);
     start = cycle;
     extend_deadline(4000);
     while (beats_seen() < packet_beats / 3 && cycle < start + 4000) next_cycle();
     if (beats_seen() < packet_beats / 3) begin
-      `TB_SPAD_ERROR(("cycle %0d: readout before the reset gave %0d beats", cycle, beats_seen()))
+      `TB_ERROR(("cycle %0d: readout before the reset gave %0d beats", cycle, beats_seen()))
     end
     #3;
     drive.rst_n = 1'b0;
     rst_n       = 1'b0;
     #1;
     if (!outputs_low()) begin
-      `TB_SPAD_ERROR(("cycle %0d: a ready or valid is high 1 ns after rst_n fell mid-cycle",
-                      cycle + 1))
+      `TB_ERROR(("cycle %0d: a ready or valid is high 1 ns after rst_n fell mid-cycle",
+                 cycle + 1))
     end
     next_cycle();
     apply_reset(2);
@@ -122,12 +122,12 @@
     check_defaults("after the reset in the readout");
     wait_clear_end("third clear");
     if (beats_seen() != 0) begin
-      `TB_SPAD_ERROR(("cycle %0d: %0d beats of the histogram cut by the reset came out after it",
-                      cycle, beats_seen()))
+      `TB_ERROR(("cycle %0d: %0d beats of the histogram cut by the reset came out after it",
+                 cycle, beats_seen()))
     end
 
     // A clean histogram after the clear, numbered from 0 again
-    write_ok(REG_CTRL, CTRL_ENABLE, "ENABLE after the reset in the readout");
+    axil.write_ok(REG_CTRL, CTRL_ENABLE, "ENABLE after the reset in the readout");
     one_shot_histogram(tod_first);
     start = cycle;
     wait_packet_beats(packet_beats, 6000, "histogram after the reset in the readout");
@@ -138,9 +138,9 @@
     if (beats_seen() == packet_beats &&
         tb_spad.u_beats.beats[packet_beats-1].cycle - start >
             longint'(BEAMS * BANK_WORDS) + 128) begin
-      `TB_SPAD_ERROR(("readout of %0d beams x %0d bins took %0d cycles from the shot end, at most %0d",
-                      BEAMS, BINS_MAX, tb_spad.u_beats.beats[packet_beats-1].cycle - start,
-                      longint'(BEAMS * BANK_WORDS) + 128))
+      `TB_ERROR(("readout of %0d beams x %0d bins took %0d cycles from the shot end, at most %0d",
+                 BEAMS, BINS_MAX, tb_spad.u_beats.beats[packet_beats-1].cycle - start,
+                 longint'(BEAMS * BANK_WORDS) + 128))
     end else begin
       $display("readout of %0d beams x %0d bins: last trailer %0d cycles after the shot end",
                BEAMS, BINS_MAX, tb_spad.u_beats.beats[packet_beats-1].cycle - start);

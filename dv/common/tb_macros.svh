@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_macros.svh : error reporting of the top-level testbench
+// tb_macros.svh : error reporting of the testbenches
 // ============================================================================
 
 `ifndef TB_MACROS_SVH
@@ -9,7 +9,7 @@
 // parenthesized argument list of $error.
 `define TB_ERROR(ARGS) \
   begin \
-    tb_pkg::errors++; \
+    tb_common_pkg::errors++; \
     $error ARGS; \
   end
 
