@@ -35,17 +35,17 @@ module tb_stream_chk #(
   // sampling, so the edge that ends the reset is checked as well.
 
   // tvalid never unknown, so no handshake is ambiguous
-  a_valid_known: assert property (@(posedge clk) disable iff (in_reset)
+  a_tvalid_known: assert property (@(posedge clk) disable iff (in_reset)
     !$isunknown(tvalid))
   else `TB_ERROR(("%s: tvalid unknown", NAME))
 
   // tvalid, once high, stays high until the beat is taken
-  a_valid_held: assert property (@(posedge clk) disable iff (in_reset)
+  a_tvalid_held: assert property (@(posedge clk) disable iff (in_reset)
     tvalid && !tready |=> tvalid)
   else `TB_ERROR(("%s: tvalid dropped before the beat was taken", NAME))
 
   // The beat does not change while it waits
-  a_data_stable: assert property (@(posedge clk) disable iff (in_reset)
+  a_beat_stable: assert property (@(posedge clk) disable iff (in_reset)
     tvalid && !tready |=> $stable(tdata) && $stable(tlast))
   else `TB_ERROR(("%s: tdata or tlast changed while stalled", NAME))
 
