@@ -21,14 +21,17 @@ The modules of the testbench are given in the following table.
 ======================== ==================================================================
 Module                   Function
 ======================== ==================================================================
-``tb_spad``              Clock, cycle count, design, end of test, cycle watchdog, verdict
-``tb_spad_stim``         Port drives, case runner, AXI4-Lite master, directed tests
-                         (``dv/spad_tb/tests``)
+``tb_spad``              Design, end of test and the shared harness ``tb_harness`` (clock,
+                         cycle count, cycle watchdog, verdict)
+``tb_spad_stim``         Port drives, case runner, directed tests (``dv/spad_tb/tests``),
+                         with the shared AXI4-Lite master ``tb_axil_if``
 ``tb_spad_beats``        Histogram stream monitor: every taken beat, compared in order
                          with ``expected.txt``
 ``tb_spad_raw_mon``      Raw monitor, bound to ``read_pileup_item``: every word item
                          compared in order with ``raw.txt``
-``tb_spad_*_chk``        Bound checkers of section 3 (``dv/spad_tb/chk``)
+``tb_spad_*_chk``        Bound checkers of section 3 (``dv/spad_tb/chk``), with the port
+                         checkers ``tb_axil_chk``, ``tb_stream_chk`` and ``tb_reset_chk``
+                         that both top-level testbenches share (``dv/common``)
 ``tb_spad_pkg``          Register map, defaults, beat layouts and text parsing
 ======================== ==================================================================
 
@@ -156,7 +159,7 @@ those of the interface specification.
 =================== ================================ ===========================================================
 Checker             Property                         Asserts
 =================== ================================ ===========================================================
-tb_spad_axil_chk    a_awready_rule, a_wready_rule,   Each ready is high exactly while its half may be taken:
+tb_axil_chk         a_awready_rule, a_wready_rule,   Each ready is high exactly while its half may be taken:
                     a_arready_rule                   from the reset's end, and again from the cycle after the
                                                      response handshake (7.1)
 \                   a_bvalid_timing, a_rvalid_timing BVALID in the cycle after the later of AW and W, RVALID in
@@ -166,15 +169,15 @@ tb_spad_axil_chk    a_awready_rule, a_wready_rule,   Each ready is high exactly 
 \                   a_bvalid_held, a_rvalid_held     A response and its data stable until taken
 \                   a_bresp_legal, a_rresp_legal     OKAY or SLVERR only (7.1)
 \                   a_control_known                  No unknown ready or valid out of reset
+\                   a_one_write_address,             One request of each kind outstanding at a time
+                    a_one_write_data, a_one_read
 \                   a_awvalid_held, a_wvalid_held,   The testbench's own master side holds its requests
                     a_arvalid_held
-tb_spad_stream_chk  a_tvalid_held, a_beat_stable     ``m_hist_tvalid`` held and the beat unchanged until taken
+tb_stream_chk       a_tvalid_held, a_beat_stable     ``m_hist_tvalid`` held and the beat unchanged until taken
                                                      (6.1)
 \                   a_tvalid_known, a_beat_known     No unknown valid, no unknown bit on a valid beat
-tb_spad_reset_chk   a_awready_reset, a_wready_reset, Every ready and valid of section 3 low during the internal
-                    a_arready_reset,                 reset, so no port takes a transfer
-                    a_bvalid_reset, a_rvalid_reset,
-                    a_tvalid_reset
+tb_reset_chk        g_quiet[i].a_low_in_reset        Every ready and valid of section 3 low during the internal
+                                                     reset, so no port takes a transfer
 tb_spad_bank_chk    a_event_not_in_readout_bank      No ``frame_hist_event`` to the bank under readout, from its
                                                      ``frame_read_desc_valid`` to ``read_frame_done`` (4.4, 7.4)
 \                   a_read_in_owned_bank,            Readout reads and clears touch the bank under readout only
@@ -274,11 +277,11 @@ are counted by Verilator in ``make coverage``.
 =========================================== =================================================================
 Cover point                                 Scenario
 =========================================== =================================================================
-``tb_spad_axil_chk.c_aw_before_w``          Write address taken before its data
-``tb_spad_axil_chk.c_w_before_aw``          Write data taken before its address
-``tb_spad_axil_chk.c_read_beside_write``    A read and a whole write taken in one cycle
-``tb_spad_axil_chk.c_slverr``               A write answered with SLVERR
-``tb_spad_stream_chk.c_stall``              A beat waiting on ``m_hist_tready``
+``tb_axil_chk.c_aw_before_w``               Write address taken before its data
+``tb_axil_chk.c_w_before_aw``               Write data taken before its address
+``tb_axil_chk.c_read_beside_write``         A read and a whole write taken in one cycle
+``tb_axil_chk.c_slverr``                    A write answered with SLVERR
+``tb_stream_chk.c_stall``                   A beat waiting on ``m_hist_tready``
 ``tb_spad_bank_chk.c_event_beside_readout`` Events stored in one bank while the other is read out (SR-2)
 ``tb_spad_bank_chk.c_handover_after_done``  A handover in the cycle after the previous readout freed its bank
 ``tb_spad_credit_chk.c_credits_exhausted``  Every credit in use, so the readout waits for the output queue
