@@ -6,10 +6,13 @@
 
 The units were kept with the ports of their text by gatesyn, which names their
 cells INSTANCE.PATH in the flat netlist. The hierarchical netlist of the same
-synthesis gives the port bit behind every pin at a unit border. Buffers,
-inverters and ties that the layout added outside every unit are taken into the
-unit where they lie between two of its cells, and dropped where they lie
-between a port and the unit. Any other logic between units stops the cut.
+synthesis gives the port bit behind every pin at a unit border and the net
+that each unit input reads at the top. A pin of the unit reads an input port
+where its net, through buffers, is the one that the port's source drives.
+Cells that the layout added are taken into the unit where they lie between
+its cells or between such a net and its cells. Buffers between the source
+net and the unit are passed over, so the clock and reset trees are in no
+unit.
 """
 
 import argparse
@@ -21,6 +24,7 @@ from pathlib import Path
 
 TOKEN = re.compile(r"\\\S+|[A-Za-z_][A-Za-z0-9_$]*|\d*'[sS]?[bBhHdDoO][0-9a-fA-FxXzZ_?]+|\d+|\S")
 COMMENT = re.compile(r"/\*.*?\*/|//[^\n]*|\(\*.*?\*\)", re.DOTALL)
+FUNCTION_NAME = re.compile(r"[A-Za-z_][A-Za-z0-9_]*")
 
 
 class CutError(Exception):
@@ -31,11 +35,14 @@ class CutError(Exception):
 # Liberty pins
 # ------------------------------------------------------------------------------
 class Library:
-    """Pin directions of the cells, and which cells are plain buffers."""
+    """Pin directions and functions of the cells, and their kinds."""
 
     def __init__(self, paths):
         self.directions = defaultdict(dict)
         self.buffers = set()
+        self.inverters = set()
+        self.ties = {}                  # cell -> 1'b0 or 1'b1
+        self.logic = set()              # one output, a function of the inputs alone
         group = re.compile(r"^\s*(cell|pg_pin|pin|bus)\s*\(\s*\"?([^\")]+)\"?\s*\)\s*\{")
         attribute = re.compile(r"^\s*(direction|function)\s*:\s*\"?([^\";]+)\"?")
         functions = defaultdict(dict)
@@ -65,12 +72,46 @@ class Library:
         for cell, pins in self.directions.items():
             inputs = [pin for pin, way in pins.items() if way == "input"]
             outputs = [pin for pin, way in pins.items() if way == "output"]
-            if len(inputs) == 1 and len(outputs) == 1 and \
-                    functions[cell].get(outputs[0], "").strip("()") == inputs[0]:
+            if len(outputs) != 1:
+                continue
+            function = functions[cell].get(outputs[0], "")
+            bare = function.replace("(", "").replace(")", "")
+            if not inputs and bare in ("0", "1"):
+                self.ties[cell] = f"1'b{bare}"
+            elif len(inputs) == 1 and bare == inputs[0]:
                 self.buffers.add(cell)
+            elif len(inputs) == 1 and bare == "!" + inputs[0]:
+                self.inverters.add(cell)
+            if function and set(FUNCTION_NAME.findall(function)) <= set(inputs):
+                self.logic.add(cell)
 
     def get(self, cell, default=None):
         return self.directions.get(cell, default)
+
+    def output(self, cell, pin):
+        return self.directions.get(cell, {}).get(pin) == "output"
+
+    def symmetric(self, cell, first, second):
+        """True where swapping the two input pins changes no output of the cell."""
+        inputs = sorted(pin for pin, way in self.directions.get(cell, {}).items()
+                        if way == "input")
+        outputs = [pin for pin, way in self.directions.get(cell, {}).items()
+                   if way == "output"]
+        if first not in inputs or second not in inputs or cell not in self.logic or \
+                len(inputs) > 12:
+            return False
+        for pin in outputs:
+            text = self.functions[cell].get(pin, "")
+            if re.search(r"[^A-Za-z0-9_!*+^()\s]", text):
+                return False
+            code = compile(text.replace("!", "~").replace("*", "&").replace("+", "|"),
+                           "<function>", "eval")
+            for row in range(1 << len(inputs)):
+                values = {name: (row >> place) & 1 for place, name in enumerate(inputs)}
+                swapped = dict(values, **{first: values[second], second: values[first]})
+                if (eval(code, {}, values) & 1) != (eval(code, {}, swapped) & 1):
+                    return False
+        return True
 
 
 def read_directions(paths):
@@ -284,7 +325,25 @@ def flatten(modules, module, prefix, binding, nets, leaves):
                                                  for pin, bits in pins]))
 
 
-def port_map(modules, module_name, directions):
+class UnitPorts:
+    """Ports of a unit module and the pins behind them in the hierarchical netlist."""
+
+    def __init__(self, module, readers, drivers):
+        self.module = module
+        self.readers = readers      # (path, pin, index) -> (input port bit, inversions)
+        self.drivers = drivers      # output port bit -> candidates, nearest first
+
+    def bits(self, direction):
+        return [bit for port in self.module.ports if self.module.direction[port] == direction
+                for bit in self.module.bits(port)]
+
+
+def port_map(modules, module_name, library):
+    """Input port bit behind each pin, through the unit's buffers and inverters
+    with their count, and the drivers
+    of each output port bit: the cell pin, then those behind it through buffers,
+    a constant or ("port", input bit). The layout may remove a buffer of the
+    synthesis, so that a pin then reads the net in front of it."""
     module = modules.get(module_name)
     if module is None:
         raise CutError(f"module {module_name} is not in the hierarchical netlist")
@@ -293,347 +352,785 @@ def port_map(modules, module_name, directions):
     leaves = []
     flatten(modules, module, "", binding, nets, leaves)
 
-    # Pins by the net they share with a port bit
-    readers = {}        # (cell, pin, index) -> port bit
-    drivers = {}        # port bit -> (cell, pin, index), a constant or an input port bit
-    root_port = {}
+    def is_input(bit):
+        return module.direction[bit.split("[")[0]] == "input"
+
+    root_port = defaultdict(list)
     for port in module.ports:
         for bit in module.bits(port):
-            root_port.setdefault(nets.find(f"port:{bit}"), []).append(bit)
+            root_port[nets.find(f"port:{bit}")].append(bit)
+    driven = {}
     for path, kind, pins in leaves:
         for pin, bits in pins:
-            output = directions.get(kind, {}).get(pin) == "output"
-            for index, bit in enumerate(reversed(bits)):
-                root = nets.find(bit)
-                for port_bit in root_port.get(root, []):
-                    if module.direction[port_bit.split("[")[0]] == "input":
-                        if not output:
-                            readers[(path, pin, index)] = port_bit
-                    elif output:
-                        drivers[port_bit] = (path, pin, index)
-    for root, port_bits in root_port.items():
-        inputs = [bit for bit in port_bits if module.direction[bit.split("[")[0]] == "input"]
-        for bit in port_bits:
-            if module.direction[bit.split("[")[0]] != "output" or bit in drivers:
+            if library.output(kind, pin):
+                for index, bit in enumerate(reversed(bits)):
+                    driven[nets.find(bit)] = (path, kind, pin, index, pins)
+
+    def feed(kind, pins):
+        return nets.find(next(bits[0] for pin, bits in pins
+                              if not library.output(kind, pin) and bits))
+
+    def input_behind(root):
+        parity = 0
+        for _ in range(1024):
+            inputs = [bit for bit in root_port.get(root, []) if is_input(bit)]
+            if inputs:
+                return inputs[0], parity
+            source = driven.get(root)
+            if source is None or (source[1] not in library.buffers and
+                                  source[1] not in library.inverters):
+                return None
+            parity ^= source[1] in library.inverters
+            root = feed(source[1], source[4])
+        return None
+
+    readers = {}
+    for path, kind, pins in leaves:
+        for pin, bits in pins:
+            if library.output(kind, pin):
                 continue
+            for index, bit in enumerate(reversed(bits)):
+                behind = input_behind(nets.find(bit))
+                if behind:
+                    readers[(path, pin, index)] = behind
+
+    drivers = {}
+    for bit in [bit for port in module.ports if module.direction[port] == "output"
+                for bit in module.bits(port)]:
+        root = nets.find(f"port:{bit}")
+        candidates = []
+        parity = 0
+        for _ in range(1024):
             if is_constant(root):
-                drivers[bit] = root
-            elif inputs:
-                drivers[bit] = ("port", inputs[0])
-            else:
-                raise CutError(f"{module_name}: output {bit} has no driver")
-    return module, readers, drivers
+                candidates.append(("const", invert((root, 0), parity)[0]))
+                break
+            inputs = [other for other in root_port.get(root, []) if is_input(other)]
+            if inputs:
+                candidates.append(("port", inputs[0], parity))
+                break
+            source = driven.get(root)
+            if source is None:
+                break
+            path, kind, pin, index, pins = source
+            candidates.append(("cell", path, pin, index, parity))
+            if kind not in library.buffers and kind not in library.inverters:
+                break
+            parity ^= kind in library.inverters
+            root = feed(kind, pins)
+        if not candidates:
+            raise CutError(f"{module_name}: output {bit} has no driver")
+        drivers[bit] = candidates
+    return UnitPorts(module, readers, drivers)
 
 
 # ------------------------------------------------------------------------------
-# Cut
+# Flat netlist
 # ------------------------------------------------------------------------------
 class FlatDesign:
-    """Cells, drivers and joined nets of the flat netlist."""
+    """Cells, drivers and joined nets of the flat netlist, and whose each cell is.
 
-    def __init__(self, module, directions, stops):
+    A cell belongs to a unit by its name, to the top level where the
+    hierarchical netlist has it there, and to the layout otherwise. Cells that
+    no library describes and that connect to nothing (taps, fill, decap) are
+    left out."""
+
+    def __init__(self, module, library, units, top_cells=()):
         self.module = module
-        self.directions = directions
-        self.stops = tuple(stops)
+        self.library = library
+        self.directions = library
+        self.units = set(units)
+        self.top_cells = set(top_cells)
         self.nets = Nets()
         for left, right in module.assigns:
             for target, source in zip(left, right):
                 self.nets.join(target, source)
         self.cells = {}
         self.driver_of = {}
+        self.physical = 0
         for kind, name, pins in module.cells:
+            if kind not in library.directions:
+                if any(bits for _, bits in pins):
+                    raise CutError(f"cell {name} is a {kind}, which no library describes")
+                self.physical += 1
+                continue
             self.cells[name] = (kind, pins)
             for pin, bits in pins:
-                if directions.get(kind, {}).get(pin) == "output":
-                    for bit in bits:
-                        self.driver_of[self.nets.find(bit)] = (name, pin)
+                if library.output(kind, pin):
+                    for index, bit in enumerate(reversed(bits)):
+                        self.driver_of[self.nets.find(bit)] = (name, pin, index)
+        self.canons = {}
+        self.twins = {}
+
+    def unit_of(self, name):
+        head, dot, _ = name.partition(".")
+        return head if dot and head in self.units else None
+
+    def origin(self, name):
+        if self.unit_of(name):
+            return "unit"
+        return "top" if name in self.top_cells else "layout"
 
     def inputs_of(self, kind, pins):
-        return [(pin, bits) for pin, bits in pins
-                if self.directions.get(kind, {}).get(pin) != "output" and bits]
+        return [(pin, bits) for pin, bits in pins if not self.library.output(kind, pin) and bits]
+
+    def feed(self, kind, pins):
+        return self.nets.find(self.inputs_of(kind, pins)[0][1][0])
 
     def constant(self, net):
         """1'b0 or 1'b1 where the net is a constant or a tie cell drives it."""
-        if is_constant(net):
-            return net
-        source = self.driver_of.get(net)
-        if source is None:
-            return None
-        kind, pins = self.cells[source[0]]
-        if self.inputs_of(kind, pins):
-            return None
-        value = self.directions.functions[kind].get(source[1], "").strip("()")
-        return {"1": "1'b1", "0": "1'b0"}.get(value)
+        net = self.canon(net)
+        return net if is_constant(net) else None
 
-    def root(self, bit):
-        """The net and cell behind bit through buffers outside the units.
+    def canon(self, bit):
+        """The net behind bit through buffers, or the constant of a tie.
 
-        Inverters are not passed, so that no bit is taken with the wrong sense.
-        """
-        seen = set()
+        A cell that the layout added and that repeats a cell of the synthesis,
+        with the same function of the same nets, stands for that cell's net."""
         bit = self.nets.find(bit)
+        walked = []
+        seen = set()
         while True:
-            if is_constant(bit) or bit in seen:
-                return bit, None
+            if is_constant(bit):
+                break
+            if bit in self.canons:
+                bit = self.canons[bit]
+                break
+            if bit in seen:
+                raise CutError(f"net {bit} is in a loop of buffers")
             seen.add(bit)
             source = self.driver_of.get(bit)
             if source is None:
-                return bit, None
-            name, _ = source
-            kind, pins = self.cells[name]
-            if name.startswith(self.stops) or kind not in self.directions.buffers:
-                return bit, name
-            bit = self.nets.find(self.inputs_of(kind, pins)[0][1][0])
-
-
-def cut(design, instance, module, readers, drivers):
-    prefix = instance + "."
-    nets = design.nets
-    cells = design.cells
-    driver_of = design.driver_of
-    directions = design.directions
-    inputs_of = design.inputs_of
-    root = design.root
-
-    unit = [name for name in cells if name.startswith(prefix)]
-    if not unit:
-        raise CutError(f"no cell of {instance} in the netlist")
-
-    # Port bits known at each outside root. The pins of one port bit must all
-    # read one net, through buffers, that the unit does not drive.
-    port_at_root = {}
-    roots_of_port = defaultdict(set)
-    for name in unit:
-        kind, pins = cells[name]
-        relative = name[len(prefix):]
-        for pin, bits in inputs_of(kind, pins):
-            for index, bit in enumerate(reversed(bits)):
-                port_bit = readers.get((relative, pin, index))
-                if port_bit:
-                    start, cell = root(bit)
-                    if cell is not None and cell.startswith(prefix):
-                        raise CutError(f"{name}.{pin} of input {port_bit} reads a net of "
-                                       f"{instance} itself")
-                    roots_of_port[port_bit].add(start)
-                    port_at_root.setdefault(start, port_bit)
-    for port_bit, starts in roots_of_port.items():
-        if len(starts) > 1:
-            raise CutError(f"the pins of input {port_bit} of {instance} read "
-                           f"{len(starts)} different nets")
-
-    added = {}
-    renamed = {}
-
-    def local(bit):
-        if is_constant(bit):
-            return bit
-        bit = nets.find(bit)
-        if bit not in renamed:
-            renamed[bit] = f"n{len(renamed)}"
-        return renamed[bit]
-
-    def source_for(bit, where):
-        """The expression that a pin of the unit reads in place of bit."""
-        bit = nets.find(bit)
-        if is_constant(bit):
-            return bit
-        source = driver_of.get(bit)
-        if source and source[0].startswith(prefix):
-            return local(bit)
-        start, cell = root(bit)
-        if start in port_at_root:
-            return port_at_root[start]
-        if cell is None and not is_constant(start):
-            raise CutError(f"{where} reads {bit}, which nothing in {instance} drives")
-        if is_constant(start):
-            return start
-        if cell.startswith(prefix) or not inputs_of(*cells[cell]):
-            # Buffers, inverters and ties between two cells of the unit
-            walk = bit
-            while True:
-                walk = nets.find(walk)
-                name = driver_of[walk][0]
-                if name.startswith(prefix) or name in added:
-                    break
-                kind, pins = cells[name]
-                added[name] = None
-                feeds = inputs_of(kind, pins)
-                if not feeds:
-                    break
-                walk = feeds[0][1][0]
-            return local(bit)
-        raise CutError(f"{where} reads {bit}, driven by {cell} ({cells[cell][0]}) outside "
-                       f"{instance}")
-
-    lines = []
-    body = []
-
-    # Cells of the unit keep their names inside it, so that macros and
-    # registers pair by name with the reference.
-    def write_cell(name, kind, pins, map_inputs):
-        connections = []
-        for pin, bits in pins:
-            output = directions.get(kind, {}).get(pin) == "output"
-            if output:
-                expression = [local(bit) for bit in bits]
-            else:
-                expression = []
-                for index, bit in zip(range(len(bits) - 1, -1, -1), bits):
-                    port_bit = map_inputs(name, pin, index)
-                    expression.append(port_bit or source_for(bit, f"{name}.{pin}"))
-            text = expression[0] if len(expression) == 1 else "{" + ", ".join(expression) + "}"
-            connections.append(f"    .{pin}({text})")
-        shown = name[len(prefix):] if name.startswith(prefix) else f"{instance}_added.{name}"
-        body.append(f"  {kind} \\{shown} (\n" + ",\n".join(connections) + "\n  );")
-
-    for name in unit:
-        kind, pins = cells[name]
-        relative = name[len(prefix):]
-        write_cell(name, kind, pins,
-                   lambda _name, pin, index, relative=relative: readers.get((relative, pin, index)))
-    done = set()
-    while len(done) < len(added):
-        for name in list(added):
-            if name in done:
+                break
+            kind, pins = self.cells[source[0]]
+            if kind in self.library.ties:
+                walked.append(bit)
+                bit = self.library.ties[kind]
+                break
+            if kind in self.library.buffers:
+                walked.append(bit)
+                bit = self.feed(kind, pins)
                 continue
-            done.add(name)
-            kind, pins = cells[name]
-            write_cell(name, kind, pins, lambda *_: None)
+            twin = self.twin(source)
+            if twin is None:
+                break
+            walked.append(bit)
+            bit = twin
+        for net in walked:
+            self.canons[net] = bit
+        return bit
 
-    # Outputs
-    outputs = {}
-    for port in module.ports:
-        if module.direction[port] != "output":
-            continue
-        for bit in module.bits(port):
-            source = drivers[bit]
-            outputs[bit] = source
-            if isinstance(source, str):
-                body.append(f"  assign {bit} = {source};")
-            elif source[0] == "port":
-                body.append(f"  assign {bit} = {source[1]};")
+    def signature(self, kind, pins):
+        return tuple(sorted((pin, self.canon(bits[0])) for pin, bits in self.inputs_of(kind, pins)))
+
+    def twin(self, source):
+        """The output net of the synthesized cell that a layout cell repeats, or None."""
+        name, pin, _ = source
+        kind, pins = self.cells[name]
+        library = self.library
+        if self.origin(name) != "layout" or kind not in library.logic or \
+                kind in library.inverters:
+            return None
+        function = library.functions[kind][pin]
+        if function not in self.twins:
+            self.twins[function] = None
+            table = {}
+            for other, (other_kind, other_pins) in self.cells.items():
+                if self.origin(other) == "layout" or other_kind not in library.logic:
+                    continue
+                for other_pin, bits in other_pins:
+                    if library.output(other_kind, other_pin) and bits and \
+                            library.functions[other_kind].get(other_pin) == function:
+                        table.setdefault(self.signature(other_kind, other_pins),
+                                         self.nets.find(bits[0]))
+            self.twins[function] = table
+        table = self.twins[function]
+        return None if table is None else table.get(self.signature(kind, pins))
+
+    def trace(self, bit):
+        """(net, inversions) behind bit through buffers and inverters."""
+        parity = 0
+        bit = self.canon(bit)
+        seen = set()
+        while not is_constant(bit) and bit not in seen:
+            seen.add(bit)
+            source = self.driver_of.get(bit)
+            if source is None:
+                break
+            kind, pins = self.cells[source[0]]
+            if kind not in self.library.inverters:
+                break
+            parity ^= 1
+            bit = self.canon(self.feed(kind, pins))
+        if is_constant(bit) and parity:
+            return ("1'b1" if bit == "1'b0" else "1'b0"), 0
+        return bit, parity
+
+
+    def chain(self, bit):
+        """[(net, inversions)] from bit back through buffers and inverters."""
+        bit = self.nets.find(bit)
+        walked = [(bit, 0)]
+        seen = {bit}
+        while True:
+            source = self.driver_of.get(bit)
+            if source is None:
+                return walked
+            kind, pins = self.cells[source[0]]
+            if kind not in self.library.buffers and kind not in self.library.inverters:
+                return walked
+            parity = walked[-1][1] ^ (kind in self.library.inverters)
+            bit = self.feed(kind, pins)
+            if bit in seen:
+                return walked
+            seen.add(bit)
+            walked.append((bit, parity))
+
+
+def output_net(design, instance, candidates):
+    """What drives a unit output in the flat netlist: ("net", net, inversions),
+    ("port", input bit, inversions) or ("const", value).
+
+    The value is taken from the cell behind the unit's buffers and inverters,
+    because the layout may rebuild such a chain across the border, even with
+    an inverter of another unit in it. Of the chain's nets that the layout
+    kept, the nearest that still carries the value is given."""
+    last = candidates[-1]
+    if last[0] != "cell":
+        return last
+    nets = []
+    for _, path, pin, index, parity in candidates:
+        cell = design.cells.get(f"{instance}.{path}")
+        bits = dict(cell[1]).get(pin, []) if cell else []
+        if index < len(bits):
+            nets.append((design.nets.find(bits[len(bits) - 1 - index]), parity))
+        elif (path, pin, index, parity) == last[1:]:
+            raise CutError(f"no driver of this output of {instance} is left in the netlist")
+    value = invert(design.trace(nets[-1][0]), nets[-1][1])
+    for net, parity in nets:
+        if invert(design.trace(net), parity) == value:
+            return "net", net, parity
+    return "net", nets[-1][0], nets[-1][1]
+
+
+# ------------------------------------------------------------------------------
+# Top level
+# ------------------------------------------------------------------------------
+class TopLevel:
+    """Where each net of the top module of the hierarchical netlist lies in the
+    flat netlist: the net of an input port, of a unit output or of a cell of
+    the top level, passed through the buffers that the layout removed."""
+
+    def __init__(self, hierarchy, top, design, units):
+        module = hierarchy.get(top)
+        if module is None:
+            raise CutError(f"module {top} is not in the hierarchical netlist")
+        self.module = module
+        self.design = design
+        self.units = units
+        self.nets = Nets()
+        for left, right in module.assigns:
+            for target, source in zip(left, right):
+                self.nets.join(target, source)
+        self.source = {}
+        self.readers = None         # (instance, input port bit) -> flat pins
+        self.pins = {}              # instance -> {port bit: top-level bit}
+        self.cells = {}             # top-level cell -> (type, pins)
+        library = design.library
+        for port in module.ports:
+            if module.direction[port] == "input":
+                for bit in module.bits(port):
+                    self.source[self.nets.find(bit)] = ("port", bit)
+        for kind, name, pins in module.cells:
+            if name in units:
+                unit_module = units[name].module
+                connected = {}
+                for pin, bits in pins:
+                    port_bits = unit_module.bits(pin)
+                    if len(port_bits) != len(bits):
+                        raise CutError(f"{name}.{pin}: {len(bits)} bits for {len(port_bits)}")
+                    for port_bit, bit in zip(port_bits, bits):
+                        connected[port_bit] = bit
+                        if unit_module.direction[pin] == "output":
+                            self.source[self.nets.find(bit)] = ("unit", name, port_bit)
+                self.pins[name] = connected
+            elif kind in hierarchy:
+                raise CutError(f"{name} of {top} is a {kind}, which is not a unit")
             else:
-                path, pin, index = source
-                name = prefix + path
-                if name not in cells:
-                    raise CutError(f"output {bit} of {instance}: its driver {name} is gone")
-                kind, pins = cells[name]
-                bits = dict(pins).get(pin)
-                if not bits:
-                    raise CutError(f"output {bit} of {instance}: {name}.{pin} is not connected")
-                outputs[bit] = nets.find(bits[len(bits) - 1 - index])
-                body.append(f"  assign {bit} = {local(bits[len(bits) - 1 - index])};")
+                self.cells[name] = (kind, pins)
+                for pin, bits in pins:
+                    if library.output(kind, pin):
+                        for index, bit in enumerate(reversed(bits)):
+                            self.source[self.nets.find(bit)] = ("cell", name, pin, index)
 
-    lines.append(f"module {module.name}({', '.join(module.ports)});")
+    def flat(self, bit, depth=0):
+        """(net, inversions) in the flat netlist for a top-level bit, traced
+        through buffers and inverters in both netlists. Buffers and inverters
+        of the top level are followed in the hierarchical netlist alone,
+        because the layout may merge, reorder or rebuild them."""
+        design = self.design
+        library = design.library
+        parity = 0
+        root = self.nets.find(bit)
+        for _ in range(1024):
+            if is_constant(root):
+                return design.trace(root) if not parity else \
+                    (("1'b1" if root == "1'b0" else "1'b0"), 0)
+            source = self.source.get(root)
+            if source is None:
+                raise CutError(f"{bit} of the top level has no driver")
+            if source[0] != "cell":
+                break
+            kind, pins = self.cells[source[1]]
+            if kind not in library.buffers and kind not in library.inverters:
+                break
+            parity ^= kind in library.inverters
+            root = self.nets.find(next(bits[0] for pin, bits in pins
+                                       if not library.output(kind, pin) and bits))
+        else:
+            raise CutError(f"{bit} of the top level is in a loop")
+        if source[0] == "port":
+            net = design.nets.find(source[1])
+        elif source[0] == "unit":
+            _, instance, port_bit = source
+            try:
+                driver = output_net(design, instance, self.units[instance].drivers[port_bit])
+            except CutError:
+                # The layout removed or rebuilt its logic: it is what its
+                # readers read, or nothing reads it and no pin can take it.
+                value = self.removed_output(instance, port_bit)
+                return invert(value or (removed(instance, port_bit), 0), parity)
+            if driver[0] == "const":
+                return invert((driver[1], 0), parity)
+            parity ^= driver[2]
+            if driver[0] == "port":
+                if depth > 64:
+                    raise CutError(f"{bit} of the top level is in a loop")
+                return invert(self.flat(self.pins[instance][driver[1]], depth + 1), parity)
+            net = driver[1]
+        else:
+            _, name, pin, index = source
+            kind, _ = self.cells[name]
+            flat_cell = design.cells.get(name)
+            if flat_cell is None:
+                raise CutError(f"top-level cell {name} ({kind}) is gone")
+            if library.functions[flat_cell[0]].get(pin) != library.functions[kind].get(pin):
+                raise CutError(f"top-level cell {name} is {flat_cell[0]}, not like {kind}")
+            bits = dict(flat_cell[1]).get(pin, [])
+            if index >= len(bits):
+                raise CutError(f"top-level cell {name} has nothing on {pin}")
+            net = bits[len(bits) - 1 - index]
+        return invert(design.trace(net), parity)
+
+    def removed_output(self, instance, port_bit):
+        """(net, inversions) that every reader of a unit output reads in the
+        flat netlist where the layout removed or rebuilt the cell behind it, or
+        None where nothing reads it."""
+        design = self.design
+        if self.readers is None:
+            self.readers = defaultdict(list)
+            for other, ports in self.units.items():
+                for (path, pin, index), (bit, parity) in ports.readers.items():
+                    self.readers[(other, bit)].append((f"{other}.{path}", pin, index, parity))
+        root = self.nets.find(self.pins[instance][port_bit])
+        read = set()
+        for port in self.module.ports:
+            if self.module.direction[port] == "output":
+                read |= {design.trace(bit) for bit in self.module.bits(port)
+                         if self.nets.find(bit) == root}
+        for name, (kind, pins) in self.cells.items():
+            for pin, bits in pins:
+                if not design.library.output(kind, pin) and \
+                        any(self.nets.find(bit) == root for bit in bits):
+                    raise CutError(f"the layout removed the logic of output {port_bit} of "
+                                   f"{instance}, which top-level cell {name} reads")
+        for other, connected in self.pins.items():
+            for bit, top_bit in connected.items():
+                if self.nets.find(top_bit) != root or \
+                        self.units[other].module.direction[bit.split("[")[0]] != "input":
+                    continue
+                for name, pin, index, parity in self.readers[(other, bit)]:
+                    cell = design.cells.get(name)
+                    bits = dict(cell[1]).get(pin, []) if cell else []
+                    if index < len(bits):
+                        read.add(invert(design.trace(bits[len(bits) - 1 - index]), parity))
+        if not read:
+            return None
+        if len(read) == 1:
+            return next(iter(read))
+        raise CutError(f"the layout removed the logic of output {port_bit} of {instance}, "
+                       f"whose readers read {len(read)} different nets")
+
+    def expected(self, instance):
+        """(net, inversions) behind each input port bit of a unit."""
+        ports = self.units[instance]
+        connected = self.pins.get(instance)
+        if connected is None:
+            raise CutError(f"{instance} is not an instance of the top level")
+        return {bit: self.flat(connected[bit]) for bit in ports.bits("input")}
+
+    def check(self, cuts):
+        """Compares what each top-level cell input and output port reads in the
+        flat netlist with the hierarchical netlist, through buffers and
+        inverters, and the nets that each cut took for its inputs. Buffers and
+        inverters of the top level are checked through what reads them.
+        Returns (connections compared, problems)."""
+        design = self.design
+        library = design.library
+        problems = []
+        compared = 0
+
+        def compare(what, top_bit, flat_bit):
+            try:
+                want = self.flat(top_bit)
+            except CutError as error:
+                problems.append(f"{what}: {error}")
+                return
+            actual = design.trace(flat_bit)
+            if actual == want:
+                return
+            if actual[0] == want[0]:
+                problems.append(f"{what} reads the complement of {want[0]}")
+            else:
+                problems.append(f"{what} reads {actual[0]}, not {want[0]}")
+
+        for name, (kind, pins) in self.cells.items():
+            if kind in library.buffers or kind in library.inverters:
+                continue
+            flat_cell = design.cells.get(name)
+            if flat_cell is None:
+                problems.append(f"top-level cell {name} ({kind}) is gone")
+                continue
+            flat_pins = dict(flat_cell[1])
+            for pin, bits in pins:
+                if library.output(kind, pin):
+                    if library.functions[flat_cell[0]].get(pin) != \
+                            library.functions[kind].get(pin):
+                        problems.append(f"top-level cell {name} is {flat_cell[0]}, not like {kind}")
+                    continue
+                flat_bits = flat_pins.get(pin, [])
+                for index, bit in enumerate(reversed(bits)):
+                    compared += 1
+                    if index >= len(flat_bits):
+                        problems.append(f"{name}.{pin} is not connected")
+                        continue
+                    compare(f"{name}.{pin}", bit, flat_bits[len(flat_bits) - 1 - index])
+        for port in self.module.ports:
+            if self.module.direction[port] == "output":
+                for bit in self.module.bits(port):
+                    compared += 1
+                    compare(f"output {bit}", bit, bit)
+        for instance, unit_cut in cuts.items():
+            try:
+                expected = self.expected(instance)
+            except CutError as error:
+                problems.append(f"{instance}: {error}")
+                continue
+            for port_bit, nets in unit_cut.roots.items():
+                compared += 1
+                if nets != {expected[port_bit]}:
+                    problems.append(f"{instance}.{port_bit} reads {sorted(nets)}, "
+                                    f"not {expected[port_bit]}")
+            problems += swaps(library, unit_cut.moved)
+        return compared, problems
+
+
+def swaps(library, moved):
+    """Problems with the pins of a unit that read another input than in the
+    synthesized netlist. The layout may swap pins of like role, so each such
+    cell must read the same inputs as before on pins that the function of the
+    cell does not tell apart."""
+    problems = []
+    by_cell = defaultdict(list)
+    for name, kind, pin, wanted, read in moved:
+        by_cell[(name, kind)].append((pin, wanted, read))
+    for (name, kind), pins in by_cell.items():
+        wanted = sorted(entry[1] for entry in pins)
+        read = sorted(entry[2] for entry in pins)
+        alike = all(library.symmetric(kind, first[0], second[0])
+                    for first in pins for second in pins if first[1] != second[1])
+        if wanted != read or not alike:
+            problems += [f"{name}.{pin} reads input {got}, not {want}"
+                         for pin, want, got in pins]
+    return problems
+
+
+def removed(instance, port_bit):
+    return f"<{instance}.{port_bit}, removed by the layout>"
+
+
+def invert(traced, parity):
+    net, inversions = traced
+    if not parity:
+        return traced
+    if is_constant(net):
+        return ("1'b1" if net == "1'b0" else "1'b0"), 0
+    return net, inversions ^ 1
+
+
+# ------------------------------------------------------------------------------
+# Cut
+# ------------------------------------------------------------------------------
+class Cut:
+    def __init__(self, text, cells, added, kinds, roots, moved, inversions, dead, rebuilt):
+        self.text = text
+        self.cells = cells
+        self.added = added
+        self.kinds = kinds          # buffers, inverters and other cells taken in
+        self.roots = roots          # input port bit -> flat nets taken for it
+        self.moved = moved          # (cell, type, pin, input in synthesis, input read)
+        self.inversions = inversions
+        self.dead = dead            # outputs whose logic the layout removed
+        self.rebuilt = rebuilt      # the same, read as their readers read them
+
+    def summary(self):
+        buffers, inverters, others = self.kinds
+        text = (f"{self.cells} cells, {self.added} taken in from the layout ({buffers} buffers, "
+                f"{inverters} inverters, {others} other), {self.inversions} inversions written "
+                f"in, {len(self.moved)} pins on another input")
+        if self.rebuilt:
+            text += (f", {len(self.rebuilt)} outputs taken from their readers "
+                     f"({compact(self.rebuilt)})")
+        if self.dead:
+            text += f", {len(self.dead)} unread outputs left out ({compact(self.dead)})"
+        return text
+
+
+def compact(bits):
+    """Port bits written as runs, such as a[7:4], b."""
+    runs = []
+    for bit in bits:
+        name, _, index = bit.partition("[")
+        number = int(index[:-1]) if index else None
+        if runs and runs[-1][0] == name and number is not None and \
+                runs[-1][2] is not None and number == runs[-1][2] - 1:
+            runs[-1][2] = number
+        else:
+            runs.append([name, number, number])
+    return ", ".join(name if first is None else f"{name}[{first}]" if first == last
+                     else f"{name}[{first}:{last}]" for name, first, last in runs)
+
+
+def live_wrapper(module, inner, dead):
+    """A module with the ports of module around an instance of inner, in which
+    the outputs named in dead read 0. Both designs of a proof get it."""
+    lines = [f"module {module.name}({', '.join(module.ports)});"]
     for port in module.ports:
         bounds = module.ranges.get(port)
         width = f" [{bounds[0]}:{bounds[1]}]" if bounds else ""
         lines.append(f"  {module.direction[port]}{width} {port};")
-    for name in renamed.values():
+    cut_ports = {bit.split("[")[0] for bit in dead}
+    for port in module.ports:
+        if port in cut_ports:
+            bounds = module.ranges.get(port)
+            width = f" [{bounds[0]}:{bounds[1]}]" if bounds else ""
+            lines.append(f"  wire{width} unit_{port};")
+    connections = [f"    .{port}({'unit_' + port if port in cut_ports else port})"
+                   for port in module.ports]
+    lines.append(f"  {inner} unit (\n" + ",\n".join(connections) + "\n  );")
+    for port in module.ports:
+        if port in cut_ports:
+            for bit in module.bits(port):
+                source = "1'b0" if bit in dead else "unit_" + bit
+                lines.append(f"  assign {bit} = {source};")
+    lines.append("endmodule")
+    return "\n".join(lines) + "\n"
+
+
+def cut(design, instance, ports, expected, top=None):
+    """The unit as a module of its own. expected gives the net behind each
+    input port bit (TopLevel.expected), and top what the readers read of
+    outputs whose driver the layout removed or rebuilt."""
+    prefix = instance + "."
+    module = ports.module
+    library = design.library
+    nets = design.nets
+    driver_of = design.driver_of
+
+    unit = [name for name in design.cells if design.unit_of(name) == instance]
+    if not unit:
+        raise CutError(f"no cell of {instance} in the netlist")
+    inverter = min(library.inverters,
+                   key=lambda cell: (not cell.startswith("INV"), len(cell), cell))
+    inverter_in = next(pin for pin, way in library.get(inverter).items() if way == "input")
+    inverter_out = next(pin for pin, way in library.get(inverter).items() if way == "output")
+
+    at_net = defaultdict(list)
+    for bit in ports.bits("input"):
+        at_net[expected[bit]].append(bit)
+
+    renamed = {}
+    taken = {}
+    order = []
+    body = []
+    roots = defaultdict(set)
+    moved = []
+
+    def local(bit, copy=None):
+        key = (nets.find(bit), copy)
+        if key not in renamed:
+            renamed[key] = f"n{len(renamed)}"
+        return renamed[key]
+
+    # Where the layout removed an inverter of the unit and the pin now reads
+    # the other sense of a net, an inverter of the library stands in for it.
+    inversions = {}
+
+    def inverted(read):
+        if is_constant(read):
+            return "1'b1" if read == "1'b0" else "1'b0"
+        if read not in inversions:
+            output = f"i{len(inversions)}"
+            inversions[read] = output
+            body.append(f"  {inverter} \\{instance}_inverted.{output} (\n"
+                        f"    .{inverter_in}({read}),\n    .{inverter_out}({output})\n  );")
+        return inversions[read]
+
+    def pick(here, want):
+        return want[0] if want is not None and want[0] in here else here[0]
+
+    def resolve(bit, want, where):
+        """What a pin of the unit reads in place of bit: an input port bit, a
+        constant or a net of the cut. want is the input port bit that the pin
+        reads in the synthesized netlist, with the inverters between. A pin
+        reads a port where its net, through buffers and inverters, is the
+        port's own."""
+        bit = nets.find(bit)
+        traced = design.trace(bit)
+        if want is not None and invert(expected[want[0]], want[1]) == traced:
+            roots[want[0]].add(expected[want[0]])
+            return inverted(want[0]) if want[1] else want[0]
+        if is_constant(traced[0]):
+            return traced[0]
+        source = driver_of.get(bit)
+        if source is not None and design.unit_of(source[0]) == instance:
+            return local(bit)
+        inside = [(net, parity) for net, parity in design.chain(bit)
+                  if net in driver_of and design.unit_of(driver_of[net][0]) == instance]
+        own = [net for net, parity in inside if not parity]
+        internal = want is None and bool(inside)
+        if not internal and traced in at_net:
+            port_bit = pick(at_net[traced], want)
+            roots[port_bit].add(traced)
+            return port_bit
+        if source is None:
+            raise CutError(f"{where} reads {bit}, which nothing in {instance} drives")
+        name = source[0]
+
+        # A cell that the layout added is taken in once for each input that
+        # its readers want, so that inputs with one source stay apart.
+        if design.origin(name) == "layout":
+            if (name, want) not in taken:
+                taken[(name, want)] = len(order)
+                order.append((name, want))
+            return local(bit, want)
+
+        # A buffer or inverter of another unit or of the top level between
+        # two cells of this unit: read the unit's own net behind it.
+        if internal:
+            return local(own[0]) if own else inverted(local(inside[0][0]))
+        if invert(traced, 1) in at_net:
+            port_bit = pick(at_net[invert(traced, 1)], want)
+            roots[port_bit].add(invert(traced, 1))
+            return inverted(port_bit)
+        raise CutError(f"{where} reads {bit}, driven by {name} ({design.cells[name][0]}) "
+                       f"outside {instance}")
+
+    # Cells of the unit keep their names inside it, so that macros and
+    # registers pair by name with the reference.
+    def write_cell(name, shown, kind, pins, want_of, copy=None):
+        connections = []
+        for pin, bits in pins:
+            if not bits:
+                connections.append(f"    .{pin}()")
+                continue
+            if library.output(kind, pin):
+                expression = [local(bit, copy) for bit in bits]
+            else:
+                expression = []
+                for index, bit in zip(range(len(bits) - 1, -1, -1), bits):
+                    want = want_of(pin, index)
+                    read = resolve(bit, want, f"{name}.{pin}")
+                    if want is not None and read != want[0] and read in expected:
+                        moved.append((name, kind, pin, want[0], read))
+                    expression.append(read)
+            text = expression[0] if len(expression) == 1 else "{" + ", ".join(expression) + "}"
+            connections.append(f"    .{pin}({text})")
+        body.append(f"  {kind} \\{shown} (\n" + ",\n".join(connections) + "\n  );")
+
+    for name in unit:
+        kind, pins = design.cells[name]
+        relative = name[len(prefix):]
+        write_cell(name, relative, kind, pins,
+                   lambda pin, index, relative=relative: ports.readers.get((relative, pin, index)))
+    # Outputs
+    dead = []
+    rebuilt = []
+    for bit in ports.bits("output"):
+        try:
+            driver = output_net(design, instance, ports.drivers[bit])
+        except CutError:
+            # The layout removed or rebuilt the cell that drives it. The unit
+            # must then give what its readers read instead. Where nothing
+            # reads it, it is left out of the proof on both sides.
+            value = top.removed_output(instance, bit) if top else None
+            if value is None:
+                dead.append(bit)
+                body.append(f"  assign {bit} = 1'b0;")
+            elif is_constant(value[0]):
+                rebuilt.append(bit)
+                body.append(f"  assign {bit} = {value[0]};")
+            else:
+                rebuilt.append(bit)
+                read = resolve(value[0], None, f"output {bit}")
+                body.append(f"  assign {bit} = {inverted(read) if value[1] else read};")
+            continue
+        if driver[0] == "const":
+            body.append(f"  assign {bit} = {driver[1]};")
+            continue
+        read = driver[1] if driver[0] == "port" else resolve(driver[1], None, f"output {bit}")
+        body.append(f"  assign {bit} = {inverted(read) if driver[2] else read};")
+
+    # Cells of the layout taken in, also for the outputs
+    copies = defaultdict(int)
+    position = 0
+    while position < len(order):
+        name, want = order[position]
+        position += 1
+        kind, pins = design.cells[name]
+        feed = None
+        if want is not None and kind in library.buffers:
+            feed = want
+        elif want is not None and kind in library.inverters:
+            feed = (want[0], want[1] ^ 1)
+        shown = f"{instance}_added.{name}"
+        if copies[name]:
+            shown += f"_copy{copies[name]}"
+        copies[name] += 1
+        write_cell(name, shown, kind, pins, lambda *_, feed=feed: feed, copy=want)
+
+    lines = [f"module {module.name}({', '.join(module.ports)});"]
+    for port in module.ports:
+        bounds = module.ranges.get(port)
+        width = f" [{bounds[0]}:{bounds[1]}]" if bounds else ""
+        lines.append(f"  {module.direction[port]}{width} {port};")
+    for name in list(renamed.values()) + list(inversions.values()):
         lines.append(f"  wire {name};")
     lines += body
     lines.append("endmodule")
-    roots = {port_bit: next(iter(starts)) for port_bit, starts in roots_of_port.items()}
-    return Cut("\n".join(lines) + "\n", len(unit), len(added), roots, outputs)
-
-
-class Cut:
-    def __init__(self, text, cells, added, roots, outputs):
-        self.text = text
-        self.cells = cells
-        self.added = added
-        self.roots = roots          # input port bit -> net read outside the unit
-        self.outputs = outputs      # output port bit -> net, constant or ("port", input bit)
+    kinds = (sum(1 for name, _ in order if design.cells[name][0] in library.buffers),
+             sum(1 for name, _ in order if design.cells[name][0] in library.inverters))
+    kinds += (len(order) - kinds[0] - kinds[1],)
+    return Cut("\n".join(lines) + "\n", len(unit), len(order), kinds, dict(roots), moved,
+               len(inversions), dead, rebuilt)
 
 
 # ------------------------------------------------------------------------------
-# Connections between the units
+# All units
 # ------------------------------------------------------------------------------
-def check_top(hierarchy, top, design, cuts):
-    """Compares what drives each unit input, top-level cell and output port in
-    the flat netlist with the hierarchical netlist. Returns (bits, problems)."""
+def top_cells(hierarchy, top):
     module = hierarchy.get(top)
-    if module is None:
-        return 0, [f"module {top} is not in the hierarchical netlist"]
-    nets = Nets()
-    for left, right in module.assigns:
-        for target, source in zip(left, right):
-            nets.join(target, source)
-    library = design.directions
-    driver = {}
-    readers = []                    # (what, expected top bit, actual flat net)
-    for port in module.ports:
-        if module.direction[port] == "input":
-            for bit in module.bits(port):
-                driver[nets.find(bit)] = ("port", bit)
-    for kind, name, pins in module.cells:
-        if name in cuts:
-            unit_module = hierarchy[kind]
-            for pin, bits in pins:
-                for port_bit, bit in zip(unit_module.bits(pin), bits):
-                    if unit_module.direction[pin] == "output":
-                        driver[nets.find(bit)] = ("unit", name, port_bit)
-                    elif port_bit in cuts[name].roots:
-                        readers.append((f"{name}.{port_bit}", bit, cuts[name].roots[port_bit]))
-            continue
-        flat_cell = design.cells.get(name)
-        for pin, bits in pins:
-            for index, bit in enumerate(reversed(bits)):
-                if library.get(kind, {}).get(pin) == "output":
-                    driver[nets.find(bit)] = ("cell", name, pin, index)
-                elif flat_cell is not None:
-                    flat_bits = dict(flat_cell[1]).get(pin, [])
-                    actual = design.root(flat_bits[len(flat_bits) - 1 - index])[0] \
-                        if index < len(flat_bits) else None
-                    readers.append((f"{name}.{pin}", bit, actual))
-    for port in module.ports:
-        if module.direction[port] == "output":
-            for bit in module.bits(port):
-                readers.append((f"output {bit}", bit, design.root(bit)[0]))
-
-    problems = []
-
-    def expected(bit, depth=0):
-        bit = nets.find(bit)
-        if is_constant(bit) or depth > 64:
-            return bit
-        source = driver.get(bit)
-        if source is None:
-            return None
-        if source[0] == "port":
-            return design.nets.find(source[1])
-        if source[0] == "unit":
-            _, instance, port_bit = source
-            net = cuts[instance].outputs[port_bit]
-            if isinstance(net, tuple):
-                for what, top_bit, _ in readers:
-                    if what == f"{instance}.{net[1]}":
-                        return expected(top_bit, depth + 1)
-                return None
-            return net
-        _, name, pin, index = source
-        kind = next(cell[0] for cell in module.cells if cell[1] == name)
-        if kind in library.buffers:
-            feed = [bits for pin_name, bits in dict(
-                next(cell[2] for cell in module.cells if cell[1] == name)).items()
-                if library.get(kind, {}).get(pin_name) != "output"]
-            return expected(feed[0][0], depth + 1)
-        flat_cell = design.cells.get(name)
-        if flat_cell is None:
-            problems.append(f"top-level cell {name} is gone")
-            return None
-        if library.functions[flat_cell[0]].get(pin) != library.functions[kind].get(pin):
-            problems.append(f"top-level cell {name} is {flat_cell[0]}, not like {kind}")
-        flat_bits = dict(flat_cell[1]).get(pin, [])
-        return design.nets.find(flat_bits[len(flat_bits) - 1 - index])
-
-    for what, bit, actual in readers:
-        want = expected(bit)
-        if want is not None and is_constant(want) and actual is not None:
-            actual = design.constant(actual) or actual
-        if want is None or want != actual:
-            problems.append(f"{what} reads {actual}, not {want}")
-    return len(readers), problems
+    return [] if module is None else [name for kind, name, _ in module.cells
+                                      if kind not in hierarchy]
 
 
 def main():
@@ -648,23 +1145,25 @@ def main():
     args = parser.parse_args()
 
     try:
-        directions = read_directions(args.lib)
+        library = read_directions(args.lib)
         hierarchy = read_netlist(args.hier)
         flat_modules = read_netlist(args.flat)
         if args.top not in flat_modules:
             raise CutError(f"{args.flat} has no module {args.top}")
         units = [unit.split("=", 1) for unit in args.unit]
-        design = FlatDesign(flat_modules[args.top], directions,
-                            [instance + "." for instance, _ in units])
+        design = FlatDesign(flat_modules[args.top], library, [instance for instance, _ in units],
+                            top_cells(hierarchy, args.top))
+        unit_ports = {instance: port_map(hierarchy, module_name, library)
+                      for instance, module_name in units}
+        top = TopLevel(hierarchy, args.top, design, unit_ports)
         args.out.mkdir(parents=True, exist_ok=True)
         cuts = {}
-        for instance, module_name in units:
-            module, readers, drivers = port_map(hierarchy, module_name, directions)
-            cuts[instance] = cut(design, instance, module, readers, drivers)
+        for instance, _ in units:
+            cuts[instance] = cut(design, instance, unit_ports[instance], top.expected(instance),
+                                top)
             (args.out / f"{instance}.v").write_text(cuts[instance].text)
-            print(f"{instance}: {cuts[instance].cells} cells, {cuts[instance].added} added "
-                  "from outside")
-        bits, problems = check_top(hierarchy, args.top, design, cuts)
+            print(f"{instance}: {cuts[instance].summary()}")
+        bits, problems = top.check(cuts)
         for problem in problems:
             print(f"  {problem}")
         print(f"connections: {bits} checked, {len(problems)} wrong")

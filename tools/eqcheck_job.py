@@ -13,10 +13,14 @@ def quoted(items):
     return "[" + ", ".join(f"'{item}'" for item in items) + "]"
 
 
-def write_job(folder, top, clock, libraries, threads, wall, hints=True, plain_controls=False):
-    """Writes folder/job.yaml; the inputs lie in folder/in. Returns a problem or None."""
+def write_job(folder, top, clock, libraries, threads, wall, hints=True, plain_controls=False,
+              wrapper=None):
+    """Writes folder/job.yaml; the inputs lie in folder/in. A wrapper file, where
+    given, is read with both designs and holds their top. Returns a problem or
+    None."""
     inputs = folder / "in"
     needed = ["ref.v", "ref.v.boxes", "net.v"] + (["stages"] if hints else [])
+    needed += [wrapper] if wrapper else []
     for name in needed:
         if not (inputs / name).exists():
             return f"{inputs / name} is missing"
@@ -24,10 +28,11 @@ def write_job(folder, top, clock, libraries, threads, wall, hints=True, plain_co
     # Synthesis merges and copies registers, so they cannot be paired one to
     # one. Mode replace frees them, and the stages of the synthesis, where
     # given, guide the search.
+    extra = f"'in/{wrapper}', " if wrapper else ""
     lines = [
         "input_paths:",
-        "  - ['in/ref.v', 'in/ref.v.boxes']",
-        "  - ['in/net.v', 'in/ref.v.boxes']",
+        f"  - ['in/ref.v', {extra}'in/ref.v.boxes']",
+        f"  - ['in/net.v', {extra}'in/ref.v.boxes']",
         f"verilog_design1_top: '{top}'",
         f"verilog_design2_top: '{top}'",
         f"liberty_files: {quoted(libraries)}",

@@ -50,12 +50,25 @@ def reference(folder, module, args, boxes=()):
         return subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode
 
 
-def prove(folder, instance, module, args, start, boxes=()):
-    """Runs eqcheck on folder/in/net.v against the reference of module."""
+def prove(folder, instance, module, args, start, boxes=(), dead=None):
+    """Runs eqcheck on folder/in/net.v against the reference of module. Where
+    the cut left outputs out (dead, a wrapper module text), the reference is
+    renamed like the cut and both designs are read under the wrapper."""
     if reference(folder, module, args, boxes) != 0:
         return instance, module, None, 0.0, f"no reference, see {folder}/ref.log"
+    wrapper = None
+    if dead:
+        reference_path = folder / "in" / "ref.v"
+        text, count = re.subn(rf"^module {re.escape(module)}\(", f"module {module}__unit(",
+                              reference_path.read_text(), count=1, flags=re.MULTILINE)
+        if count != 1:
+            return instance, module, None, 0.0, f"module {module} is not in {reference_path}"
+        reference_path.write_text(text)
+        wrapper = "live.v"
+        (folder / "in" / wrapper).write_text(dead)
     problem = eqcheck_job.write_job(folder, module, args.clock, args.lib, args.threads,
-                                    args.wall, hints=False, plain_controls=True)
+                                    args.wall, hints=False, plain_controls=True,
+                                    wrapper=wrapper)
     if problem:
         return instance, module, None, 0.0, problem
     with open(folder / "run.log", "w") as log:
@@ -91,16 +104,21 @@ def main():
     units = [unit.split("=", 1) for unit in args.unit]
     results = []
     try:
-        directions = eq_units.read_directions(args.lib)
+        library = eq_units.read_directions(args.lib)
         hierarchy = eq_units.read_netlist(args.hier)
         flat = eq_units.read_netlist(args.netlist).get(args.top)
         if flat is None:
             raise eq_units.CutError(f"{args.netlist} has no module {args.top}")
+        design = eq_units.FlatDesign(flat, library, [instance for instance, _ in units],
+                                     eq_units.top_cells(hierarchy, args.top))
+        unit_ports = {instance: eq_units.port_map(hierarchy, module, library)
+                      for instance, module in units}
+        top = eq_units.TopLevel(hierarchy, args.top, design, unit_ports)
     except eq_units.CutError as error:
         print(f"cannot read the netlists: {error}")
-        print(f"0 passed, {len(units) + 1} failed")
+        print(f"0 passed, {len(units) + 2} failed")
         return 1
-    design = eq_units.FlatDesign(flat, directions, [instance + "." for instance, _ in units])
+    print(f"{design.physical} cells without logic left out (taps, fill, decap)", flush=True)
 
     cuts = {}
     for instance, module in units:
@@ -108,16 +126,26 @@ def main():
         (folder / "in").mkdir(parents=True)
         start = time.monotonic()
         try:
-            ports, readers, drivers = eq_units.port_map(hierarchy, module, directions)
-            cuts[instance] = eq_units.cut(design, instance, ports, readers, drivers)
+            cuts[instance] = eq_units.cut(design, instance, unit_ports[instance],
+                                          top.expected(instance), top)
         except eq_units.CutError as error:
             results.append((instance, module, None, 0.0, f"not cut: {error}"))
+            print(f"{instance}: not cut: {error}", flush=True)
             continue
-        (folder / "in" / "net.v").write_text(cuts[instance].text)
-        print(f"{instance}: {cuts[instance].cells} cells, {cuts[instance].added} added from "
-              "outside the unit", flush=True)
-
-        results.append(prove(folder, instance, module, args, start))
+        unit_cut = cuts[instance]
+        print(f"{instance}: {unit_cut.summary()}", flush=True)
+        text = unit_cut.text
+        wrapper = None
+        if unit_cut.dead:
+            text = text.replace(f"module {module}(", f"module {module}__unit(", 1)
+            wrapper = eq_units.live_wrapper(unit_ports[instance].module, f"{module}__unit",
+                                            unit_cut.dead)
+        (folder / "in" / "net.v").write_text(text)
+        result = prove(folder, instance, module, args, start, dead=wrapper)
+        if unit_cut.dead:
+            result = result[:4] + (f"{result[4]}; unread outputs whose logic the layout "
+                                   f"removed, left out: {eq_units.compact(unit_cut.dead)}",)
+        results.append(result)
 
     # The top level of the hierarchical netlist, with the units as boxes that
     # are compared at their pins, against the RTL top with the same boxes
@@ -134,13 +162,17 @@ def main():
                              boxes=[module for _, module in units]))
 
     # The units are proved alone, so what connects them is compared with the
-    # hierarchical netlist: every unit input, top-level cell and output port
-    # must read the net that its source there drives.
+    # hierarchical netlist: every top-level cell input and output port must
+    # read the net that its source there drives, and every unit input the
+    # net that the cut took for it.
     if len(cuts) == len(units):
-        bits, problems = eq_units.check_top(hierarchy, args.top, design, cuts)
+        bits, problems = top.check(cuts)
         for problem in problems[:20]:
             print(f"  {problem}")
+        moved = sum(len(unit_cut.moved) for unit_cut in cuts.values())
         message = f"{bits} connections compared, {len(problems)} wrong"
+        if moved:
+            message += f", {moved} unit pins read another input, as swaps of like pins"
         results.append(("connections", args.top, 0 if bits and not problems else 1, 0.0,
                         message))
     else:
