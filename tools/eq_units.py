@@ -6,13 +6,13 @@
 
 The units were kept with the ports of their text by gatesyn, which names their
 cells INSTANCE.PATH in the flat netlist. The hierarchical netlist of the same
-synthesis gives the port bit behind every pin at a unit border and the net
-that each unit input reads at the top. A pin of the unit reads an input port
-where its net, through buffers, is the one that the port's source drives.
-Cells that the layout added are taken into the unit where they lie between
-its cells or between such a net and its cells. Buffers between the source
-net and the unit are passed over, so the clock and reset trees are in no
-unit.
+synthesis gives the port bit behind every pin at a unit border and the source
+of each unit input at the top. Nets are compared through buffers and
+inverters, with the inverters counted, and a pin of the unit reads an input
+port where its net is in this sense the net of the port's source. Cells that
+the layout added are taken into the unit where they lie between its cells, or
+between such a net and its cells, except buffers on the way from a source,
+which are passed over so that the clock and reset trees are in no unit.
 """
 
 import argparse
@@ -437,7 +437,6 @@ class FlatDesign:
     def __init__(self, module, library, units, top_cells=()):
         self.module = module
         self.library = library
-        self.directions = library
         self.units = set(units)
         self.top_cells = set(top_cells)
         self.nets = Nets()
@@ -475,11 +474,6 @@ class FlatDesign:
 
     def feed(self, kind, pins):
         return self.nets.find(self.inputs_of(kind, pins)[0][1][0])
-
-    def constant(self, net):
-        """1'b0 or 1'b1 where the net is a constant or a tie cell drives it."""
-        net = self.canon(net)
-        return net if is_constant(net) else None
 
     def canon(self, bit):
         """The net behind bit through buffers, or the constant of a tie.
@@ -564,7 +558,6 @@ class FlatDesign:
         if is_constant(bit) and parity:
             return ("1'b1" if bit == "1'b0" else "1'b0"), 0
         return bit, parity
-
 
     def chain(self, bit):
         """[(net, inversions)] from bit back through buffers and inverters."""

@@ -9,8 +9,10 @@ synchronized reset) as a primary input, and proved alone by eqcheck against
 the reference that gatesyn ref writes of its module. The reset synchronizer is
 one of the units. The top level of the hierarchical netlist is proved with
 the units as boxes, and the connections of the flat netlist are compared
-with it. Only exit 0 of eqcheck passes. The last line is
-``N passed, N failed``.
+with it. The flat netlist may be synthesized or routed. Where the layout
+removed the logic of a unit output that nothing reads, the output is left out
+of that unit's proof under a wrapper that both designs share. Only exit 0 of
+eqcheck passes. The last line is ``N passed, N failed``.
 """
 
 import argparse
