@@ -956,7 +956,19 @@ def cut(design, instance, ports, expected, top=None):
     order = []
     body = []
     roots = defaultdict(set)
+
+    # Pins that read another input than in the synthesized netlist, also
+    # through the cells taken in on their way: (cell, type, pin, input in
+    # synthesis, input read)
     moved = []
+    copy_of = {}
+    links = []
+    copy_next = {}
+    copy_read = {}
+
+    def port_of(read):
+        read = inverted_from.get(read, read)
+        return read if read in expected else None
 
     def local(bit, copy=None):
         key = (nets.find(bit), copy)
@@ -967,6 +979,7 @@ def cut(design, instance, ports, expected, top=None):
     # Where the layout removed an inverter of the unit and the pin now reads
     # the other sense of a net, an inverter of the library stands in for it.
     inversions = {}
+    inverted_from = {}
 
     def inverted(read):
         if is_constant(read):
@@ -974,6 +987,7 @@ def cut(design, instance, ports, expected, top=None):
         if read not in inversions:
             output = f"i{len(inversions)}"
             inversions[read] = output
+            inverted_from[output] = read
             body.append(f"  {inverter} \\{instance}_inverted.{output} (\n"
                         f"    .{inverter_in}({read}),\n    .{inverter_out}({output})\n  );")
         return inversions[read]
@@ -1015,7 +1029,9 @@ def cut(design, instance, ports, expected, top=None):
             if (name, want) not in taken:
                 taken[(name, want)] = len(order)
                 order.append((name, want))
-            return local(bit, want)
+            read = local(bit, want)
+            copy_of[read] = (name, want)
+            return read
 
         # A buffer or inverter of another unit or of the top level between
         # two cells of this unit: read the unit's own net behind it.
@@ -1030,7 +1046,7 @@ def cut(design, instance, ports, expected, top=None):
 
     # Cells of the unit keep their names inside it, so that macros and
     # registers pair by name with the reference.
-    def write_cell(name, shown, kind, pins, want_of, copy=None):
+    def write_cell(name, shown, kind, pins, want_of, copy=None, key=None):
         connections = []
         for pin, bits in pins:
             if not bits:
@@ -1043,8 +1059,16 @@ def cut(design, instance, ports, expected, top=None):
                 for index, bit in zip(range(len(bits) - 1, -1, -1), bits):
                     want = want_of(pin, index)
                     read = resolve(bit, want, f"{name}.{pin}")
-                    if want is not None and read != want[0] and read in expected:
-                        moved.append((name, kind, pin, want[0], read))
+                    if want is not None:
+                        port = port_of(read)
+                        if key is None and port is not None and port != want[0]:
+                            moved.append((name, kind, pin, want[0], port))
+                        elif key is None and read in copy_of:
+                            links.append(((name, kind, pin, want[0]), copy_of[read]))
+                        elif port is not None and port != want[0]:
+                            copy_read[key] = port
+                        elif read in copy_of:
+                            copy_next[key] = copy_of[read]
                     expression.append(read)
             text = expression[0] if len(expression) == 1 else "{" + ", ".join(expression) + "}"
             connections.append(f"    .{pin}({text})")
@@ -1099,7 +1123,15 @@ def cut(design, instance, ports, expected, top=None):
         if copies[name]:
             shown += f"_copy{copies[name]}"
         copies[name] += 1
-        write_cell(name, shown, kind, pins, lambda *_, feed=feed: feed, copy=want)
+        write_cell(name, shown, kind, pins, lambda *_, feed=feed: feed, copy=want,
+                   key=(name, want))
+    for (name, kind, pin, wanted), key in links:
+        seen = set()
+        while key in copy_next and key not in seen:
+            seen.add(key)
+            key = copy_next[key]
+        if key in copy_read:
+            moved.append((name, kind, pin, wanted, copy_read[key]))
 
     lines = [f"module {module.name}({', '.join(module.ports)});"]
     for port in module.ports:
