@@ -65,6 +65,25 @@ cycles after ``end``) and 64 cycles of slack beyond it. A directed test has a
 deadline of 400,000 cycles, extended in the same way by each of its waits. A
 run that passes its deadline fails on the watchdog.
 
+1.3 Gate-Level Run
+------------------
+
+The same testbench runs the synthesized and the routed netlist of the
+shipped build from unknown values with the case spad_smoke (``make
+pnr-gl-spad`` and ``make pnr-gl-routed-spad``, file list
+``dv/gl/gl_spad.f``). A flat netlist has none of the interconnect signals
+that the checkers of section 3 and the raw monitor read, so the define
+``SLR_GATE_LEVEL`` leaves them out, and the run checks every beat against
+``expected.txt`` and the port rules of the shared checkers alone. The
+checker ``gl_known_chk`` adds that the AXI4-Lite readies and valids,
+``m_hist_tvalid`` and ``m_hist_tlast`` are known in every cycle after the
+internal reset. On the netlists of the current layout both runs receive the
+30 expected beats and fail this check on ``m_hist_tlast`` alone, in 660 of
+the 1,013 cycles checked. ``m_hist_tlast`` is read from the output queue's
+storage, which is not reset, so it stays unknown while the queue is empty
+until each of its 16 entries has been written once. The RTL run from unknown
+values gives the same 660 cycles, so the netlists agree with the RTL.
+
 2 Case Format
 =============
 

@@ -4,36 +4,33 @@
 
 `include "tb_macros.svh"
 
-module gl_known_chk (
-  input logic clk,
-  input logic rst_n,
-  input logic s_axil_awready,
-  input logic s_axil_wready,
-  input logic s_axil_arready,
-  input logic s_axil_bvalid,
-  input logic s_axil_rvalid,
-  input logic s_nav_tready,
-  input logic m_rec_tvalid,
-  input logic m_rec_tlast,
-  input logic shot_seq_valid
+// control holds the top's control outputs and NAMES their port names, most
+// significant bit first.
+module gl_known_chk
+  import tb_common_pkg::*;
+#(
+  parameter int    WIDTH = 1,
+  parameter string NAMES = "control"
+) (
+  input logic             clk,
+  input logic             rst_n,
+  input logic [WIDTH-1:0] control
 );
 
   // --------------------------------------------------------------------------
   // Internal reset
   // --------------------------------------------------------------------------
-  // Mirrors the two-flop reset synchronizer of the top. Its flops start
-  // unknown like those of the netlist, so the checks wait for the first
-  // assertion of rst_n.
-  logic [1:0] reset_sync;
-  logic       reset_seen;
+  // The mirror's flops start unknown like those of the netlist and shift ones
+  // in without a reset, so the checks also wait for the first assertion of
+  // rst_n.
+  logic in_reset;
+  logic reset_seen;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reset_sync <= 2'b00;
-    end else begin
-      reset_sync <= {reset_sync[0], 1'b1};
-    end
-  end
+  tb_reset_mirror u_reset (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .in_reset(in_reset)
+  );
 
   initial begin
     reset_seen = 1'b0;
@@ -44,23 +41,25 @@ module gl_known_chk (
   // --------------------------------------------------------------------------
   // Known outputs
   // --------------------------------------------------------------------------
-  logic [8:0] control;
-  longint     cycles_checked;
+  longint cycles_checked;
 
-  assign control = {s_axil_awready, s_axil_wready, s_axil_arready, s_axil_bvalid,
-                    s_axil_rvalid, s_nav_tready, m_rec_tvalid, m_rec_tlast,
-                    shot_seq_valid};
+  function automatic string control_values();
+    string text;
+    text = "";
+    for (int index = WIDTH - 1; index >= 0; index--) begin
+      text = {text, (index == WIDTH - 1) ? "" : " ", word_of(NAMES, WIDTH - 1 - index),
+              $sformatf(" %b", control[index])};
+    end
+    return text;
+  endfunction
 
   initial cycles_checked = 0;
 
   always @(posedge clk) begin
-    if (reset_seen && reset_sync === 2'b11) begin
+    if (reset_seen && in_reset === 1'b0) begin
       cycles_checked++;
       if ($isunknown(control)) begin
-        `TB_ERROR(("control output unknown after reset: awready %b wready %b arready %b bvalid %b rvalid %b nav_tready %b rec_tvalid %b rec_tlast %b seq_valid %b",
-                   s_axil_awready, s_axil_wready, s_axil_arready, s_axil_bvalid,
-                   s_axil_rvalid, s_nav_tready, m_rec_tvalid, m_rec_tlast,
-                   shot_seq_valid))
+        `TB_ERROR(("control output unknown after reset: %s", control_values()))
       end
     end
   end

@@ -127,9 +127,11 @@ module tb_spad;
   initial begin
     u_harness.wait_end();
     u_beats.report();
+`ifndef SLR_GATE_LEVEL
     u_dut.u_tb_raw_mon.report();
     u_dut.u_tb_event_chk.report();
     u_dut.u_tb_order_chk.report();
+`endif
     $display("cycle %0d: %0d errors", cycle, errors);
     u_harness.finish();
   end

@@ -35,6 +35,10 @@ bind slr_spad_top tb_reset_chk #(
           m_hist_tvalid})
 );
 
+// The checkers below and the raw monitor read interconnect signals that a
+// flat netlist no longer has, so the gate-level run leaves them out and
+// checks at the ports alone.
+`ifndef SLR_GATE_LEVEL
 bind slr_spad_top tb_spad_bank_chk u_tb_bank_chk (
   .clk                  (clk),
   .rst_sync_n           (rst_sync_n),
@@ -86,3 +90,4 @@ bind slr_spad_top tb_spad_raw_mon u_tb_raw_mon (
   .read_pileup_item(read_pileup_item),
   .read_desc       (read_desc)
 );
+`endif
