@@ -52,10 +52,21 @@ pnr_synth_units = $(if $(call pnr_is_spad,$(1)), -units '$(sort $(foreach unit,$
 # Model case of the gate-level run of each build
 GL_CASE_large := dv/tests/cases/smoke_large
 GL_CASE_small := dv/tests/cases/smoke_small
+GL_CASE_spad  := dv/tests/cases/spad_smoke
 GL_SEED       := 1
 GL_LIST       := dv/gl/gl.f
+GL_SPAD_LIST  := dv/gl/gl_spad.f
 CELL_MODELS   := $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
                  $(PLATFORM_DIR)/verilog/stdcell/empty.v
+
+# Package file of the build, testbench sources, top and the case file that
+# must be there. The SPAD build's package file is the one that its netlist was
+# synthesized from.
+GL_PACKAGE_spad := rtl/build/slr_spad_build_shipped.sv
+gl_package      = $(or $(GL_PACKAGE_$(1)),rtl/build/slr_build_$(1).sv)
+gl_list         = $(if $(call pnr_is_spad,$(1)),$(GL_SPAD_LIST),$(GL_LIST))
+gl_bench        = $(if $(call pnr_is_spad,$(1)),tb_spad,tb)
+gl_case_file    = $(GL_CASE_$(1))/$(if $(call pnr_is_spad,$(1)),stim.txt,case.txt)
 
 pnr_root       = $(abspath $(PNR_DIR)/$(1))
 pnr_flow_dir   = $(call pnr_root,$(1))/flow
@@ -138,21 +149,15 @@ $(addprefix pnr-eq-synth-,$(PNR_ALL_BUILDS)): pnr-eq-synth-%:
 	$(call pnr_units_check,$*)
 	$(call eq_run,$*,$(call pnr_root,$*)/synth/$(call pnr_top,$*).v,eq_synth)
 
-$(addprefix pnr-gl-,$(filter-out $(PNR_SPAD_BUILDS),$(PNR_BUILDS))): pnr-gl-%:
-	@$(call require,$(call pnr_root,$*)/synth/$(TOP).v)
-	@$(call require,$(GL_CASE_$*)/case.txt)
-	$(call gl_run,$*,$(call pnr_root,$*)/synth/$(TOP).v,gl)
+$(addprefix pnr-gl-,$(PNR_ALL_BUILDS)): pnr-gl-%:
+	@$(call require,$(call pnr_root,$*)/synth/$(call pnr_top,$*).v)
+	@$(call require,$(call gl_case_file,$*))
+	$(call gl_run,$*,$(call pnr_root,$*)/synth/$(call pnr_top,$*).v,gl)
 
-$(addprefix pnr-gl-routed-,$(filter-out $(PNR_SPAD_BUILDS),$(PNR_BUILDS))): pnr-gl-routed-%:
+$(addprefix pnr-gl-routed-,$(PNR_ALL_BUILDS)): pnr-gl-routed-%:
 	@$(call require,$(call pnr_results,$*)/6_final.v)
-	@$(call require,$(GL_CASE_$*)/case.txt)
+	@$(call require,$(call gl_case_file,$*))
 	$(call gl_run,$*,$(call pnr_results,$*)/6_final.v,gl_routed)
-
-# The SPAD testbench has no gate-level mode, so these steps fail rather than
-# let pnr-spad pass without them.
-$(addprefix pnr-gl-,$(PNR_SPAD_BUILDS)) $(addprefix pnr-gl-routed-,$(PNR_SPAD_BUILDS)):
-	@echo "error: no gate-level run of the $(lastword $(subst -, ,$@)) build, because its testbench has no gate-level mode" >&2
-	@exit 1
 
 # ------------------------------------------------------------------------------
 # Equivalence
@@ -179,16 +184,17 @@ eq_run = \
 # Gate level
 # ------------------------------------------------------------------------------
 # The synthesized or routed netlist with the kit's cell models, from unknown
-# values, on the top-level testbench built by dv/gl/gl.f. The run passes only
-# with exit 0, TEST PASSED and cycles checked after reset.
+# values, on the top-level testbench of its top, built by dv/gl/gl.f or
+# dv/gl/gl_spad.f. The run passes only with exit 0, TEST PASSED and cycles
+# checked after reset.
 # $(1) build, $(2) netlist, $(3) folder under the build's folder
 gl_run = \
   gl_dir=$(call pnr_root,$(1))/$(3); \
   rm -rf $$gl_dir; mkdir -p $$gl_dir; \
   code=0; \
   poppy sim --timescale 1ns/1ps -nospecify --threads 1 --cache $$gl_dir/cache \
-    rtl/build/slr_build_$(1).sv -f $(GL_LIST) $(CELL_MODELS) \
-    $(2) --top tb --seed $(GL_SEED) +case=$(GL_CASE_$(1)) \
+    $(call gl_package,$(1)) -f $(call gl_list,$(1)) $(CELL_MODELS) \
+    $(2) --top $(call gl_bench,$(1)) --seed $(GL_SEED) +case=$(GL_CASE_$(1)) \
     > $$gl_dir/sim.log 2>&1 || code=$$?; \
   tail -n 4 $$gl_dir/sim.log; echo "simulator exit $$code"; \
   test $$code -eq 0 && grep -q '^TEST PASSED' $$gl_dir/sim.log && \
