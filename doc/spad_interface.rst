@@ -64,7 +64,8 @@ Port                   Dir    Width                Description
 ``m_hist_tvalid``      out    1                    Histogram stream, AXI4-Stream master
 ``m_hist_tready``      in     1
 ``m_hist_tdata``       out    256                  Beat (section 6)
-``m_hist_tlast``       out    1                    Last beat of a beam's histogram (its trailer)
+``m_hist_tlast``       out    1                    Last beat of a beam's histogram (its trailer),
+                                                   low while ``m_hist_tvalid`` is low
 ``s_axil_*``           --     12-bit address,      AXI4-Lite slave (section 7)
                               32-bit data
 ====================== ====== ==================== =====================================================

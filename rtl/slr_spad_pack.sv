@@ -158,6 +158,7 @@ module slr_spad_pack
   logic                                        queue_push;
   logic                                        queue_pop;
   logic                                        queue_empty;
+  logic                                        queue_tlast;
   // Full and the count are read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                        queue_full;
@@ -186,7 +187,7 @@ module slr_spad_pack
       .push     (queue_push),
       .push_data(beat_last_q),
       .pop      (queue_pop),
-      .pop_data (m_hist_tlast),
+      .pop_data (queue_tlast),
       .full     (queue_full),
       .empty    (queue_empty),
       .count    (queue_count)
@@ -211,6 +212,10 @@ module slr_spad_pack
 
   assign m_hist_tvalid  = !queue_empty;
   assign pack_read_done = queue_push && beat_final_q;
+
+  // The queue's storage has no reset, so tlast is held low while the queue is
+  // empty to keep the port known after reset.
+  assign m_hist_tlast = queue_tlast && !queue_empty;
 
   // --------------------------------------------------------------------------
   // Credits and sent packets
