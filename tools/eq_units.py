@@ -461,8 +461,14 @@ class FlatDesign:
         self.twins = {}
 
     def unit_of(self, name):
-        head, dot, _ = name.partition(".")
-        return head if dot and head in self.units else None
+        """The unit whose instance name and a dot begin name. An instance of a
+        generate loop holds dots itself (g_beam[3].u_hist)."""
+        position = name.find(".")
+        while position > 0:
+            if name[:position] in self.units:
+                return name[:position]
+            position = name.find(".", position + 1)
+        return None
 
     def origin(self, name):
         if self.unit_of(name):
@@ -903,10 +909,11 @@ def compact(bits):
                      else f"{name}[{first}:{last}]" for name, first, last in runs)
 
 
-def live_wrapper(module, inner, dead):
-    """A module with the ports of module around an instance of inner, in which
-    the outputs named in dead read 0. Both designs of a proof get it."""
-    lines = [f"module {module.name}({', '.join(module.ports)});"]
+def live_wrapper(module, inner, dead, name=None):
+    """A module with the ports of module, named name or as module, around an
+    instance of inner, in which the outputs named in dead read 0. Both designs
+    of a proof get it."""
+    lines = [f"module {name or module.name}({', '.join(module.ports)});"]
     for port in module.ports:
         bounds = module.ranges.get(port)
         width = f" [{bounds[0]}:{bounds[1]}]" if bounds else ""
@@ -929,10 +936,11 @@ def live_wrapper(module, inner, dead):
     return "\n".join(lines) + "\n"
 
 
-def cut(design, instance, ports, expected, top=None):
-    """The unit as a module of its own. expected gives the net behind each
-    input port bit (TopLevel.expected), and top what the readers read of
-    outputs whose driver the layout removed or rebuilt."""
+def cut(design, instance, ports, expected, top=None, module_name=None):
+    """The unit as a module of its own, named module_name or as its module in the
+    hierarchical netlist. expected gives the net behind each input port bit
+    (TopLevel.expected), and top what the readers read of outputs whose driver
+    the layout removed or rebuilt."""
     prefix = instance + "."
     module = ports.module
     library = design.library
@@ -1133,13 +1141,13 @@ def cut(design, instance, ports, expected, top=None):
         if key in copy_read:
             moved.append((name, kind, pin, wanted, copy_read[key]))
 
-    lines = [f"module {module.name}({', '.join(module.ports)});"]
+    lines = [f"module {module_name or module.name}({', '.join(module.ports)});"]
     for port in module.ports:
         bounds = module.ranges.get(port)
         width = f" [{bounds[0]}:{bounds[1]}]" if bounds else ""
         lines.append(f"  {module.direction[port]}{width} {port};")
-    for name in list(renamed.values()) + list(inversions.values()):
-        lines.append(f"  wire {name};")
+    for wire in list(renamed.values()) + list(inversions.values()):
+        lines.append(f"  wire {wire};")
     lines += body
     lines.append("endmodule")
     kinds = (sum(1 for name, _ in order if design.cells[name][0] in library.buffers),
@@ -1147,6 +1155,93 @@ def cut(design, instance, ports, expected, top=None):
     kinds += (len(order) - kinds[0] - kinds[1],)
     return Cut("\n".join(lines) + "\n", len(unit), len(order), kinds, dict(roots), moved,
                len(inversions), dead, rebuilt)
+
+
+# ------------------------------------------------------------------------------
+# Units and their parameters
+# ------------------------------------------------------------------------------
+class Unit:
+    """A unit instance, its RTL module with the parameters of its reference,
+    and the module that synthesis wrote for it (found by unit_modules)."""
+
+    def __init__(self, instance, module, parameters):
+        self.instance = instance
+        self.module = module
+        self.parameters = parameters    # [(name, value)] in the order given
+        self.netlist_module = module
+
+    def label(self):
+        if not self.parameters:
+            return self.module
+        return self.module + "#" + ",".join(f"{name}={value}" for name, value in self.parameters)
+
+
+def parse_unit(text):
+    """INSTANCE=MODULE, or INSTANCE=MODULE#NAME=VALUE[,NAME=VALUE..] for a unit
+    whose RTL module takes parameters."""
+    instance, equals, rest = text.partition("=")
+    module, _, listed = rest.partition("#")
+    if not equals or not instance or not module:
+        raise CutError(f"unit {text!r} is not INSTANCE=MODULE[#NAME=VALUE,..]")
+    parameters = []
+    for item in listed.split(",") if listed else []:
+        name, equals, value = item.partition("=")
+        if not equals or not FUNCTION_NAME.fullmatch(name) or not value:
+            raise CutError(f"unit {text!r}: parameter {item!r} is not NAME=VALUE")
+        if name in dict(parameters):
+            raise CutError(f"unit {text!r} gives {name} twice")
+        parameters.append((name, value))
+    return Unit(instance, module, parameters)
+
+
+def unit_modules(hierarchy, top, units):
+    """Sets the netlist module of each unit to that of its instance in the
+    hierarchical netlist. A unit without parameters must be an instance of its
+    RTL module by name, and one with parameters of a variant that synthesis
+    wrote of it (MODULE__hash, MODULE$N)."""
+    module = hierarchy.get(top)
+    if module is None:
+        raise CutError(f"module {top} is not in the hierarchical netlist")
+    kinds = {name: kind for kind, name, _ in module.cells}
+    for unit in units:
+        kind = kinds.get(unit.instance)
+        if kind is None:
+            raise CutError(f"{unit.instance} is not an instance of {top} in the "
+                           f"hierarchical netlist")
+        variant = kind.startswith(unit.module + "__") or kind.startswith(unit.module + "$")
+        if kind != unit.module and not (unit.parameters and variant):
+            raise CutError(f"{unit.instance} is a {kind} in the hierarchical netlist, "
+                           f"not a {unit.module}")
+        unit.netlist_module = kind
+
+
+LITERAL = re.compile(r"(\d*)'([sS]?)([bBoOdDhH])([0-9a-fA-F_]+)")
+
+
+def parameter_value(text):
+    """A parameter value as a number where it is one, else as its text."""
+    text = text.strip()
+    match = LITERAL.fullmatch(text)
+    if match:
+        width, signed, base, digits = match.groups()
+        value = int(digits.replace("_", ""), {"b": 2, "o": 8, "d": 10, "h": 16}[base.lower()])
+        if signed and width and value >> (int(width) - 1):
+            value -= 1 << int(width)
+        return value
+    if re.fullmatch(r"-?\d+", text):
+        return int(text)
+    return text
+
+
+def box_parameters(boxes_text):
+    """Parameters of each box that gatesyn ref wrote for a set of values, from
+    the comments of its boxes file: {box: (module, {name: value})}."""
+    boxes = {}
+    for match in re.finditer(r"^// (\S+): (\S+) #\((.*)\)\s*$", boxes_text, re.MULTILINE):
+        box, module, listed = match.groups()
+        boxes[box] = (module, {name: parameter_value(value) for name, value in
+                               re.findall(r"\.(\w+)\(([^()]*)\)", listed)})
+    return boxes
 
 
 # ------------------------------------------------------------------------------
@@ -1165,27 +1260,30 @@ def main():
                         help="hierarchical netlist of the same synthesis")
     parser.add_argument("--top", required=True)
     parser.add_argument("--lib", type=Path, action="append", required=True)
-    parser.add_argument("--unit", action="append", required=True, metavar="INSTANCE=MODULE")
+    parser.add_argument("--unit", action="append", required=True,
+                        metavar="INSTANCE=MODULE[#NAME=VALUE,..]")
     parser.add_argument("--out", type=Path, required=True, help="folder of INSTANCE.v")
     args = parser.parse_args()
 
     try:
+        units = [parse_unit(text) for text in args.unit]
         library = read_directions(args.lib)
         hierarchy = read_netlist(args.hier)
         flat_modules = read_netlist(args.flat)
         if args.top not in flat_modules:
             raise CutError(f"{args.flat} has no module {args.top}")
-        units = [unit.split("=", 1) for unit in args.unit]
-        design = FlatDesign(flat_modules[args.top], library, [instance for instance, _ in units],
+        unit_modules(hierarchy, args.top, units)
+        design = FlatDesign(flat_modules[args.top], library, [unit.instance for unit in units],
                             top_cells(hierarchy, args.top))
-        unit_ports = {instance: port_map(hierarchy, module_name, library)
-                      for instance, module_name in units}
+        unit_ports = {unit.instance: port_map(hierarchy, unit.netlist_module, library)
+                      for unit in units}
         top = TopLevel(hierarchy, args.top, design, unit_ports)
         args.out.mkdir(parents=True, exist_ok=True)
         cuts = {}
-        for instance, _ in units:
+        for unit in units:
+            instance = unit.instance
             cuts[instance] = cut(design, instance, unit_ports[instance], top.expected(instance),
-                                top)
+                                 top, module_name=unit.module)
             (args.out / f"{instance}.v").write_text(cuts[instance].text)
             print(f"{instance}: {cuts[instance].summary()}")
         bits, problems = top.check(cuts)

@@ -35,11 +35,12 @@ EQ_UNITS      := u_rst_sync=slr_rst_sync u_capture=slr_capture u_accum=slr_accum
                  u_range=slr_range u_regs=slr_regs
 
 # The SPAD histogram units are the instances g_beam[N].u_hist of a generate
-# loop over the beams of the shipped build.
+# loop over the beams of the shipped build, each proved against slr_spad_hist
+# with its own BEAM (INSTANCE=MODULE#NAME=VALUE).
 SPAD_BEAMS    := $(shell sed -n 's/^ *localparam  *int  *unsigned  *NUM_BEAMS  *= *\([0-9]*\);.*/\1/p' \
                    rtl/build/slr_spad_build_shipped.sv)
 EQ_UNITS_SPAD := u_rst_sync=slr_rst_sync u_regs=slr_spad_regs u_frame=slr_spad_frame \
-                 $(foreach beam,$(shell seq 0 $$(($(or $(SPAD_BEAMS),0) - 1))),g_beam[$(beam)].u_hist=slr_spad_hist) \
+                 $(foreach beam,$(shell seq 0 $$(($(or $(SPAD_BEAMS),0) - 1))),g_beam[$(beam)].u_hist=slr_spad_hist#BEAM=$(beam)) \
                  u_read=slr_spad_read u_pileup=slr_spad_pileup u_pack=slr_spad_pack
 pnr_units       = $(if $(call pnr_is_spad,$(1)),$(EQ_UNITS_SPAD),$(EQ_UNITS))
 pnr_quote       = $(if $(findstring [,$(1)),'$(1)',$(1))
@@ -47,7 +48,7 @@ pnr_units_check = $(if $(call pnr_is_spad,$(1)),@test -n "$(SPAD_BEAMS)" || \
                    { echo "error: no NUM_BEAMS in rtl/build/slr_spad_build_shipped.sv" >&2; exit 1; })
 
 # Synthesis keeps the waveform units' borders unless it is given other units.
-pnr_synth_units = $(if $(call pnr_is_spad,$(1)), -units '$(sort $(foreach unit,$(EQ_UNITS_SPAD),$(lastword $(subst =, ,$(unit)))))')
+pnr_synth_units = $(if $(call pnr_is_spad,$(1)), -units '$(sort $(foreach unit,$(EQ_UNITS_SPAD),$(firstword $(subst #, ,$(word 2,$(subst =, ,$(unit)))))))')
 
 # Model case of the gate-level run of each build
 GL_CASE_large := dv/tests/cases/smoke_large
