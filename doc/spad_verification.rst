@@ -77,12 +77,9 @@ that the checkers of section 3 and the raw monitor read, so the define
 ``expected.txt`` and the port rules of the shared checkers alone. The
 checker ``gl_known_chk`` adds that the AXI4-Lite readies and valids,
 ``m_hist_tvalid`` and ``m_hist_tlast`` are known in every cycle after the
-internal reset. On the netlists of the current layout both runs receive the
-30 expected beats and fail this check on ``m_hist_tlast`` alone, in 660 of
-the 1,013 cycles checked. ``m_hist_tlast`` is read from the output queue's
-storage, which is not reset, so it stays unknown while the queue is empty
-until each of its 16 entries has been written once. The RTL run from unknown
-values gives the same 660 cycles, so the netlists agree with the RTL.
+internal reset. Both runs receive the 30 expected beats with every control
+output known in all 1,013 cycles checked. ``m_hist_tlast`` is held low while
+the output queue is empty, because the queue's storage is not reset.
 
 2 Case Format
 =============
