@@ -27,7 +27,7 @@ from pathlib import Path
 
 import numpy as np
 
-from records import FLAGS_BITS, WATER_PATH_BITS, InputError, content, field
+from records import FLAG_NAMES, FLAGS_BITS, WATER_PATH_BITS, InputError, content, field
 from records import read_records as read_dump
 
 # Requirements, use case 3: within 2 mm of float64
@@ -44,8 +44,8 @@ PATH_SCALE = 256.0
 
 DEPTH_BITS = (224, 16)
 HORIZ_BITS = (240, 16)
-NO_BOTTOM = 1 << 4
-SHALLOW = 1 << 6
+NO_BOTTOM = 1 << FLAG_NAMES.index("NO_BOTTOM")
+SHALLOW = 1 << FLAG_NAMES.index("SHALLOW")
 
 
 def signed16(value):
