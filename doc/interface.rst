@@ -368,6 +368,17 @@ first bin holding the largest *y* in *b*\ :sub:`0` to min(*b*\ :sub:`0` + *w*
 − 1, S − 1), where *w* is ``SURF_WINDOW`` (0 taken as 1, above 32 taken as
 32). A lane with no such bin has no surface.
 
+The window must reach from *b*\ :sub:`0` to the peak of the strongest return
+that the lane will carry, single-shot or summed. For a filtered pulse of
+σ\ :sub:`f` bins and a peak *R* times the threshold this takes *w* − 1 ≥
+σ\ :sub:`f` sqrt(2 ln *R*), plus half the plateau of a clipped return. A
+window that ends short of the peak places the surface on its rising edge.
+For pulses of 2 samples sigma with a matched template (σ\ :sub:`f` about 2.8
+bins) the reset value of 8 serves peaks up to about 20 times the threshold,
+and 32 serves every peak that the sums can hold. The window should be no
+longer than that, because a stronger return inside it, such as a bright
+bottom in very shallow water, is taken as the surface.
+
 The fraction comes from a parabola through *a* = *y*\ (*m* − 1), *p* =
 *y*\ (*m*) and *q* = *y*\ (*m* + 1). With num = *q* − *a* − *c* and den =
 2(2\ *p* − *a* − *q*), the fraction is 0 when *m* = 0, *m* = S − 1 or den ≤ 0,
@@ -443,23 +454,60 @@ chosen as follows:
    the start lane is the green lane.
 3. Otherwise there is no bottom.
 
-The start amplitude is *A* = max(0, *y*\ (*s*)). For every bin *b* ≥ *s* the
-residual is
+The start amplitude is *A* = max(0, *y*\ (*s*)). The reference amplitude
+*A*\ :sub:`r` is *A* when ``DECAY_MODE.REF`` is 0. When it is 1,
+*A*\ :sub:`r` = max(0, *y*\ (*s* + ``BOT_BLANK``)), the level of the last
+blanked bin, or 0 when that bin lies beyond S − 1. For every bin *b* = *s* +
+*j* (*j* ≥ 0) the residual is
 
-    r(b) = y(b) − floor(A × D(b − s) / 65536)
+    r(b) = y(b) − floor(A × E(j) / 65536)          for j ≤ BOT_BLANK
+
+    r(b) = y(b) − floor(A\ :sub:`r` × D(j) / 65536)     for j > BOT_BLANK
 
 where *D* is read from the decay table (1,024 unsigned Q0.16 entries) with
-2^\ ``DECAY_STEP`` bins per entry and interpolated as *G* in section 5.2. The
-bottom threshold is thr\ :sub:`b`\ (*b*) = floor(floor(*L*\ :sub:`green` ×
-*G*\ (*b*) / 4096) × BOT_FACTOR / 4096), and a bin is above when *r*\ (*b*) >
-thr\ :sub:`b`\ (*b*).
+2^\ ``DECAY_STEP`` bins per entry and interpolated as *G* in section 5.2.
+*E* = *D* when ``DECAY_MODE.PHASE`` is 0. When it is 1, *E* is *D* moved by
+the start's phase, the distance in 1/256 bin from bin *s* to the start lane's
+surface in the green lane,
+
+    p = clamp(pos\ :sub:`start` − 256 s − LANE_OFFSET\ :sub:`green`, −255, 255)
+
+    E(j) = D(j) + floor(\|p\| × (D(j − sgn p) − D(j)) / 256)   for 1 ≤ j ≤ BOT_BLANK
+
+with *E*\ (0) = *D*\ (0), and *D*\ (*j* + 1) taken as *D*\ (*j*) at *j* =
+``BOT_BLANK``. pos\ :sub:`start` is the corrected surface position of the
+start lane (section 5.4). The bottom threshold is thr\ :sub:`b`\ (*b*) =
+floor(floor(*L*\ :sub:`green` × *G*\ (*b*) / 4096) × BOT_FACTOR / 4096), and
+a bin is above when *r*\ (*b*) > thr\ :sub:`b`\ (*b*).
 
 The merged width is the number of above bins from *s* + 1 to *s* +
 ``BOT_BLANK``, inside the blanking interval. The record is flagged SHALLOW
 when it exceeds ``SHALLOW_LIMIT``, because a bottom that close to the surface
-merges with the surface return and cannot be a candidate. Volume backscatter
-and the surface return's own tail, which the decay table describes, leave no
-residual, so they do not set the flag.
+merges with the surface return and cannot be a candidate.
+
+The decay table describes a return without a bottom. Entries 0 to
+``BOT_BLANK`` hold the surface return with its backscatter relative to *A*,
+and later entries hold the backscatter relative to *A*\ :sub:`r` (relative to
+*A* when ``REF`` is 0). A table is made by passing noise-free returns of the
+survey's pulse, surface levels, clipping and backscatter, with no bottom, at
+eight or more sub-bin phases, through this arithmetic. Each entry is the
+largest ratio that any of them gives at its offset, *y*\ (*s* + *j*) / *A*
+read at offset *j* − *p* / 256 when ``PHASE`` is 1, raised by 5%, and
+entries are raised further until the interpolated table lies at or above
+every ratio. The subtraction then leaves no positive residual from the
+return's shape, and thr\ :sub:`b` covers the baseline noise. What remains is
+the shot noise of a strong surface return and its backscatter, which
+thr\ :sub:`b` does not include, and ratios of phases and levels that the
+table was not made from.
+
+``REF`` lets the subtraction follow backscatter whose level does not follow
+*y*\ (*s*), as under a clipped surface, whose filtered plateau is nearly the
+same at any overdrive. ``BOT_BLANK`` must then reach past the surface
+return's filtered tail, and a bottom within about 6 bins after the blanking
+adds to *A*\ :sub:`r` and is partly subtracted from itself. ``PHASE`` removes
+the change of *y*\ (*s* + *j*) / *A* with the surface's sub-bin position,
+which a table made without it must cover, so that the merged width sees
+bottoms closer to the surface.
 
 Bins *s* to *s* + ``BOT_BLANK`` are blanked. From bin *s* + ``BOT_BLANK`` + 1
 on, a candidate opens at an above bin and closes at the fourth consecutive
@@ -726,9 +774,11 @@ Offset          Name                Access Fields (default)
 0x18C           BOT_CONF_MIN        RW     [4:0] (0)
 0x190           SHALLOW_LIMIT       RW     [7:0] bins (3)
 0x194           DECAY_STEP          RW     [1:0] log2 bins per decay-table entry (0)
-0x198           GROUP_INDEX         RW     [23:0] Q2.22 (5,620,480, that is 1.34)
+0x198           GROUP_INDEX         RW     [23:0] Q2.22 (5,620,367, that is 1.34)
 0x19C           GREEN_TAIL          RW     [7:0] tail weight *u*, unsigned Q0.8 (80, that is 5/16),
                                            [20:16] tail distance *d* in bins (8)
+0x1A0           DECAY_MODE          RW     [0] REF, reference amplitude past the blanking (0),
+                                           [1] PHASE, phase-moved table in the blanking (0)
 0x200 + 4t      COEF_GREEN[t]       RW     [11:0] signed, t = 0 to 23 (0)
 0x280 + 4t      COEF_NIR[t]         RW     [11:0] signed, t = 0 to 23 (0)
 0x300           CNT_TRIGGERS        RO     Accepted triggers
