@@ -139,6 +139,12 @@ package slr_pkg;
     logic                track_enable;
   } place_set_t;
 
+  // Use of the decay table, DECAY_MODE
+  typedef struct packed {
+    logic phase;
+    logic ref_level;
+  } decay_mode_t;
+
   // Processing settings, read from the active copy
   typedef struct packed {
     logic [CHANNELS-1:0]                        ch_enable;
@@ -160,6 +166,7 @@ package slr_pkg;
     logic [CONF_W-1:0]                          bot_conf_min;
     logic [7:0]                                 shallow_limit;
     logic [1:0]                                 decay_step;
+    decay_mode_t                                decay_mode;
     logic [INDEX_W-1:0]                         group_index;
     logic [POS_W-1:0]                           track_target;
     logic [DELAY_W-1:0]                         track_step;
