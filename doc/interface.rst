@@ -130,7 +130,7 @@ are low, and triggers, samples and nav beats are ignored.
 A reset clears all control state: the shot queue, every shot in flight, the
 output queue (records not yet transferred are lost without being counted),
 the counters, the sequence number and accumulation index, every setting (to
-the defaults of section 8), the generation number, the commit state and the
+the defaults of section 8.2), the generation number, the commit state and the
 table bank selects (bank 0 active, no swap pending). Table contents are not
 reset, so software loads both tables before the first enable. A shot whose
 gate was open at the reset gives no record. There is one clock domain, so a
@@ -148,7 +148,7 @@ unit after the capture unit holds at most one shot.
 -----------
 
 A trigger in bus cycle *c* is counted when ``CTRL.ENABLE`` is 1 in cycle *c*
-(section 8.3 says when a write takes effect). Triggers while disabled are
+(section 8.1 says when a write takes effect). Triggers while disabled are
 ignored. A counted trigger takes the next 32-bit sequence number, which is 0
 for the first trigger after reset and wraps at 2^32.
 
@@ -165,8 +165,8 @@ An accepted trigger takes, in the same cycle:
 * its accumulation index *k*: 0 for the first accepted trigger after reset or
   after ``CTRL.ENABLE`` was 0, otherwise the previous shot's *k* + 1, or 0 when
   the previous shot's *k* was *N* − 1;
-* a copy of the placement settings (section 8.4) from the staged copy, or
-  from the software copy when it performs commit step 1 (section 8.5);
+* a copy of the placement settings (section 8.3) from the staged copy, or
+  from the software copy when it performs commit step 1 (section 8.4);
 * a trigger skew check: when any channel enabled in that copy has no rising
   edge of ``adc_trigger`` in cycle *c*, the shot is flagged TRIG_SKEW and
   counted in SKEW.
@@ -185,7 +185,8 @@ W\ :sub:`start` and W\ :sub:`len` from ``T0_WINDOW`` (a length of 0 acts as 1).
 Only one search is open at a time. A search is open from its trigger until
 it is decided, and the next accepted trigger decides an open search first, as
 missing. Samples in the cycle of that trigger are still examined by the
-earlier search.
+earlier search, and also by the new search when its window starts in that
+cycle.
 
 T0 is the first sample *s* in the window whose value *v*\ :sub:`s` is at or
 above the threshold *h* (``T0_THRESHOLD``) while the sample before it,
@@ -249,8 +250,9 @@ time order (0 where invalid), the baseline and the noise estimate are
 
 The noise is Q12.4 (the mean absolute difference of adjacent samples, taken
 over 64). Each gate sample becomes *x* − baseline (13-bit signed), or 0 where
-invalid. A shot with any invalid sample of an enabled channel in its
-baseline window or gate is flagged SAMPLE_INVALID and counted in INVALID.
+invalid. A shot is flagged SAMPLE_INVALID and counted in INVALID when a
+channel enabled in its own copy (section 4.1) has an invalid sample in its
+baseline window or gate.
 
 4.5 Record slot
 ---------------
@@ -271,8 +273,9 @@ stays stable until then.
 ============
 
 Every value below is computed bit-exactly as written. Processing settings
-come from the active copy, which changes only at the gate opening of the shot
-marked by a commit (section 8.5), so one shot is processed with one set.
+come from the active copy, which changes only at commit step 2 (section 8.4),
+before the samples of the marked shot's gate are processed. Each shot is
+therefore processed with one set, and the marked shot with the new one.
 
 5.1 Accumulation
 ----------------
@@ -706,10 +709,14 @@ at the head of the FIFO whose tag is earlier than the shot's (the 16-bit
 difference of the shot's tag and the beat's tag lies in 1 to 32,767) belong
 to shots that have ended and are dropped. When the head's tag then equals
 the shot's tag, that beat is taken and its sine used. Otherwise the shot is
-flagged NAV_STALE, counted in CNT_NAV_STALE, and uses the latest sine taken
-(0 after reset). A beat must be taken by cycle *E* + 1 to count for its shot.
-The FIFO is emptied whenever the block is disabled with no shot in flight, so
-tags that ran ahead while triggers were not counted are never matched.
+flagged NAV_STALE and uses the latest sine taken (0 after reset), and its
+record is counted in CNT_NAV_STALE if it enters the output queue. A beat must
+be taken by cycle *E* + 1 to count for its shot.
+
+The FIFO is emptied in every cycle in which ``CTRL.ENABLE`` is 0 and
+``STATUS.IDLE`` is 1, so tags that ran ahead while triggers were not counted
+are never matched. A beat taken in such a cycle, the first and the last
+included, is dropped. A beat taken in the cycle after the last is kept.
 
 8 Registers
 ===========
@@ -719,17 +726,17 @@ tags that ran ahead while triggers were not counted are never matched.
 
 The register port is an AXI4-Lite slave with 32-bit data and a 13-bit byte
 address. Address bits 1:0 are ignored. AW and W may arrive in either order
-or together. The slave takes one write and one read at a time:
-``s_axil_awready`` and ``s_axil_wready`` are high while no write is in
-progress and the other half of the write has not yet been taken, and
-``s_axil_arready`` is high while no read is in progress. For a register,
-``s_axil_bvalid`` rises in the cycle after the later of the AW and W
-handshakes, and the new value is in use from that cycle on.
+or together, and a write is in the cycle of its later handshake. The slave
+takes one write and one read at a time: ``s_axil_awready`` and
+``s_axil_wready`` are high while no write is in progress and the other half
+of the write has not yet been taken, and ``s_axil_arready`` is high while no
+read is in progress. For a register, ``s_axil_bvalid`` rises in the cycle
+after the write, and the new value is in use from that cycle on.
 ``s_axil_rvalid`` rises in the cycle after the AR handshake. A table-window
 access takes a few cycles more, and its response follows its completion.
 The readies are high in the first cycle after reset. ``WSTRB`` is honoured per
 byte for registers. A read of an unmapped address returns 0 with SLVERR. A
-write to an unmapped or read-only address, a refused write (section 8.5) and
+write to an unmapped or read-only address, a refused write (section 8.4) and
 a table-window write with ``WSTRB`` other than 1111 are ignored and answered
 with SLVERR.
 
@@ -789,16 +796,16 @@ Offset          Name                Access Fields (default)
 0x314           CNT_DEFERRED        RO     Deferred gates
 0x318           CNT_INVALID         RO     Shots with invalid samples
 0x31C           CNT_SKEW            RO     Shots with trigger skew
-0x320           CNT_NAV_STALE       RO     Records flagged NAV_STALE
-0x324           CNT_SATURATED       RO     Records flagged SATURATED
+0x320           CNT_NAV_STALE       RO     Records flagged NAV_STALE that enter the output queue
+0x324           CNT_SATURATED       RO     Records flagged SATURATED that enter the output queue
 0x1000-0x17FC   GAIN_TABLE          RW     Gain table window, word a holds entries 2a [15:0] and 2a+1 [31:16]
 0x1800-0x1FFC   DECAY_TABLE         RW     Decay table window, same arrangement
 =============== =================== ====== ===================================================
 
 Registers 0x100 to 0x2DC are the settings. The counters are 32 bits and stop
 at 2^32 − 1. ``CTRL.CLEAR_COUNTERS`` sets all of them to 0, and an event in
-the cycle in which the clear takes effect is counted after it. Unused bits
-read as 0 and ignore writes.
+the cycle of the clearing write is counted after it. Unused bits read as 0
+and ignore writes.
 
 8.3 Settings
 ------------
@@ -822,15 +829,17 @@ record mixes two generations. It has two steps:
    the COMMIT write takes effect, the staged copy takes the whole software
    copy and the generation number advances by one (modulo 16). That trigger
    already takes the new placement settings, and its shot is marked.
-2. In the first bus cycle of the marked shot's gate, the active copy takes
-   the staged copy whole, and each table with its swap-pending bit set changes
-   banks and clears the bit.
+2. In the cycle after the first bus cycle of the marked shot's gate, the
+   active copy takes the staged copy whole, and each table with its
+   swap-pending bit set changes banks and clears the bit.
 
-``STATUS.COMMIT_BUSY`` is set from the COMMIT write until step 2. From the
-COMMIT write until step 1, writes to the settings are refused with SLVERR,
-so the staged copy is always a set that software committed. A further
-COMMIT while busy is ignored and sets the sticky ``STATUS.COMMIT_ERR``. A
-table write while busy is refused with SLVERR.
+``STATUS.COMMIT_BUSY`` is 1 from the cycle after the COMMIT write to the
+cycle of step 2, both included. From the COMMIT write until step 1, writes to
+the settings are refused with SLVERR, so the staged copy is always a set that
+software committed. A further COMMIT while busy is ignored and sets the
+sticky ``STATUS.COMMIT_ERR``. Its write is still answered OKAY, and its
+ENABLE and CLEAR_COUNTERS bits take effect. A table write while busy is
+refused with SLVERR.
 
 Clearing ``CTRL.ENABLE`` stops the counting of triggers, lets the shots in
 flight finish with their records, and ends the current sequence. While the
@@ -871,14 +880,19 @@ A setting write and commit step 2 in the same cycle         Step 2 copies the st
 A table write and commit step 2                             Cannot occur: table writes are refused while busy
 A table read and commit step 2 in the same cycle            The read is ordered after the swap and reads the new
                                                             inactive bank
+A table-window read and write of one word                   A read taken in or before the cycle of the write is
+                                                            served first and returns the word before the write
 COMMIT while a commit is busy                               Ignored, STATUS.COMMIT_ERR set
-COMMIT and a trigger with *k* = 0 in the same cycle         That trigger performs step 1
-A trigger, gate opening or T0 decision meeting a commit     Ordered after the commit step, except the trigger
-step                                                        that performs step 1
+COMMIT and commit step 2 in the same cycle                  Ignored, STATUS.COMMIT_ERR set
+COMMIT and a trigger with *k* = 0 in the same cycle         The trigger takes the staged copy from before the
+                                                            write, and step 1 waits for the next accepted
+                                                            trigger with *k* = 0
+A trigger, gate opening or T0 decision at a commit step     Ordered after the commit step, except the trigger
+                                                            that performs step 1
 A record due while the queue is full and draining           Dropped when 16 records are held in cycle *T* − 1
 A trigger while an earlier T0 search is open                The earlier search is decided first, as missing
 A counter event and CLEAR_COUNTERS in the same cycle        The event is counted after the clear
-CTRL.ENABLE cleared in the cycle of a trigger               The trigger is not counted
+A write of CTRL.ENABLE in the cycle of a trigger            The trigger sees the value before the write
 =========================================================== =====================================================
 
 9 Errors
