@@ -81,7 +81,8 @@ of code within a shot.
 A shot is open from the cycle of its ``tdc_shot_start`` to the cycle of its
 ``tdc_shot_end``, both included. In a cycle that carries both pulses, the end
 closes the open shot first and the start then opens the next one, and the
-cycle's events belong to the new shot. The framing errors are:
+cycle's events belong to the new shot (while ``CTRL.ENABLE`` is 0 they are
+ignored, section 4.5). The framing errors are:
 
 * An event in a cycle in which no shot is open is discarded.
 * A shot start while a shot is open, without a shot end in the same cycle,
@@ -89,7 +90,7 @@ cycle's events belong to the new shot. The framing errors are:
   and then opens the new shot.
 * A shot end while no shot is open is ignored.
 
-Each is counted in ``CNT_FRAMING`` (section 7.4). A cycle counts at most one
+Each is counted in ``CNT_FRAMING`` (section 7.2). A cycle counts at most one
 error for the pulses and one for the stray events, whatever their number; the
 stray events themselves are counted in ``CNT_EVENTS_NO_SHOT``.
 
@@ -220,6 +221,9 @@ take no sequence number and count nothing, and events are ignored, except
 that a shot already open runs to its end with its events counted and
 histogrammed. A shot start that meets such an open shot still ends it in the
 previous cycle and counts a framing error (section 2.1), and opens no shot.
+When the open shot's end and a shot start share a cycle, the end closes the
+shot and no shot opens. In both cases the events of the start's cycle are
+ignored.
 A shot end that finds no shot open while ENABLE is 0 is ignored and counts
 no framing error.
 
@@ -292,7 +296,8 @@ bins (2\ *A* > 0 and 2\ *h* ≥ 2\ *A*), negative bins (2\ *A* < 0, a subset of
 the no-information bins, which shows afterpulsing or a ``DEAD_BINS`` longer than
 the detector's dead time) and full bins (raw count 65,535). Raw mode counts
 full bins only. ``CNT_SATURATED_BINS`` and ``CNT_FULL_BINS`` add the saturated
-and full bins of every beam.
+and full bins of every beam as the correction produces them, before their
+beats are queued or sent.
 
 6 Histogram Stream
 ==================
@@ -379,16 +384,16 @@ Bit  Name           Set when
 
 The register port is an AXI4-Lite slave with 32-bit data and a 12-bit byte
 address. Address bits 1:0 are ignored. AW and W may arrive in either order or
-together. The slave takes one write and one read at a time:
-``s_axil_awready`` and ``s_axil_wready`` are high while no write is in
-progress and the other half of the write has not yet been taken, and
-``s_axil_arready`` is high while no read is in progress. ``s_axil_bvalid``
-rises in the cycle after the later of the AW and W handshakes, and the new
+together, and a write is in the cycle of its later handshake. The slave takes
+one write and one read at a time: ``s_axil_awready`` and ``s_axil_wready``
+are high while no write is in progress and the other half of the write has
+not yet been taken, and ``s_axil_arready`` is high while no read is in
+progress. ``s_axil_bvalid`` rises in the cycle after the write, and the new
 value is in use from that cycle on. ``s_axil_rvalid`` rises in the cycle after
 the AR handshake. The readies are high in the first cycle after reset.
 ``WSTRB`` is honoured per byte. A read of an unmapped address returns 0 with
-SLVERR. A write to an unmapped or read-only address and a refused commit
-(section 7.3) are ignored and answered with SLVERR.
+SLVERR. A write to an unmapped or read-only address and a CTRL write with a
+refused commit (section 7.3) are ignored and answered with SLVERR.
 
 7.2 Map
 -------
@@ -423,16 +428,17 @@ Offset          Name                Access Fields (default)
 0x210           CNT_EVENTS_OUT      RO     Events of accepted shots not stored
 0x214           CNT_EVENTS_NO_SHOT  RO     Events outside any shot
 0x218           CNT_EVENTS_DROPPED  RO     Events of dropped shots
-0x21C           CNT_SATURATED_BINS  RO     Saturated output bins sent
-0x220           CNT_FULL_BINS       RO     Full output bins sent
+0x21C           CNT_SATURATED_BINS  RO     Saturated output bins corrected (section 5.3)
+0x220           CNT_FULL_BINS       RO     Full output bins corrected (section 5.3)
 0x224           CNT_HISTOGRAMS      RO     Packets whose trailer has been transferred
 =============== =================== ====== ===================================================
 
 The counters are 32 bits and stop at 2^32 − 1. ``CTRL.CLEAR_COUNTERS`` sets
-all of them to 0, and an event in the cycle in which the clear takes effect is
-counted after it. Unused bits read as 0 and ignore writes. ``SHOT_OPEN``,
-``HIST_OPEN``, ``HIST_WAITING`` (a closed histogram waits for the readout) and
-``READOUT_BUSY`` show the state of sections 4.3 and 4.4.
+all of them to 0, and an event in the cycle of the clearing write is counted
+after it. Unused bits read as 0 and ignore writes. ``SHOT_OPEN`` is 1 while a
+shot is open on the bus (section 2.1), accepted or dropped, up to two cycles
+late. ``HIST_OPEN``, ``HIST_WAITING`` (a closed histogram waits for the
+readout) and ``READOUT_BUSY`` show the state of sections 4.3 and 4.4.
 
 7.3 Settings and commit
 -----------------------
@@ -443,7 +449,8 @@ register port, a staged copy and an active copy. Writing 1 to
 keeps them, the staged copy takes the whole software copy and
 ``STATUS.COMMIT_PENDING`` is set, and a further COMMIT before the pending one
 has taken effect replaces the staged copy. If it breaks one, the commit is
-refused with SLVERR, the staged copy is kept and the sticky
+refused with SLVERR and the whole CTRL write is ignored, its ENABLE and
+CLEAR_COUNTERS bits included. The staged copy is kept and the sticky
 ``STATUS.COMMIT_ERR`` is set.
 
 ===================== ================================================================
@@ -473,21 +480,19 @@ in the following table.
 Requests                                                    Outcome
 =========================================================== =====================================================
 A read and a write of one register in the same cycle        The read returns the value before the write
-A COMMIT write and the shot start that opens a histogram,   The histogram takes the staged copy from before the
-in the same cycle                                           write, and the new staged copy stays pending
+A COMMIT write and an opening shot start in one cycle       The histogram takes the staged copy from before the
+                                                            write, and the new staged copy stays pending
 A settings write while a commit is pending                  Changes the software copy only
 A counter event and CLEAR_COUNTERS in one cycle             The event is counted after the clear
 Shot end and shot start in one cycle                        The end is applied first (section 2.1)
 The *N*-th shot end and ENABLE examined at 0                A full histogram, not short
-A shot start while a closed histogram waits and the other   The shot is dropped (section 4.5)
-bank is under readout
-A shot start while a closed histogram drains, with the      The shot opens a histogram in the free bank
-other bank free
+A shot start, one bank closed and the other under readout   The shot is dropped (section 4.5)
+A shot start, one bank closed and draining, the other free  The shot opens a histogram in the free bank
 An event and the readout on one bank                        Cannot meet: an event goes only to the bank of its
                                                             shot, and the readout takes a bank only after its
                                                             drain
 Events on one word or bin in consecutive cycles             All are counted
-A shot start and ENABLE written to 0 in one cycle           The shot start sees the value in use in that cycle
+A shot start and a write of ENABLE in one cycle             The shot start sees the value before the write
 =========================================================== =====================================================
 
 8 Units
