@@ -911,8 +911,7 @@ Gate too early                        Deferred by whole cycles                  
 Trigger edge missing on a channel     Shot proceeds                               TRIG_SKEW
 Sample valid low                      Sample replaced by 0                        SAMPLE_INVALID
 Clipped samples in the surface return Fit on the filtered plateau                 SURF_CLIPPED
-A fit that reads filter outputs whose Reported and flagged (sections 5.4 and 5.5)  SURF_EDGE, BOT_EDGE,
-input leaves the gate                                                             START_EDGE
+Fit on filter input outside the gate  Reported and flagged (sections 5.4 and 5.5)  SURF_EDGE, BOT_EDGE, START_EDGE
 Merged surface and bottom             Bottom marked merged                        SHALLOW
 No nav beat with the shot's tag       Latest beam sine used                       NAV_STALE
 Accumulator sum at its limit          Sum held                                    SATURATED
