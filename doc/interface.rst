@@ -374,8 +374,10 @@ first bin holding the largest *y* in *b*\ :sub:`0` to min(*b*\ :sub:`0` + *w*
 The window must reach from *b*\ :sub:`0` to the peak of the strongest return
 that the lane will carry, single-shot or summed. For a filtered pulse of
 σ\ :sub:`f` bins and a peak *R* times the threshold this takes *w* − 1 ≥
-σ\ :sub:`f` sqrt(2 ln *R*), plus half the plateau of a clipped return. A
-window that ends short of the peak places the surface on its rising edge.
+σ\ :sub:`f` sqrt(2 ln *R*), plus, for a return clipped at *O* times full
+scale, the half-width of its clipped plateau, σ sqrt(2 ln *O*) for a pulse of
+σ samples. A window that ends short of the peak places the surface on its
+rising edge.
 For pulses of 2 samples sigma with a matched template (σ\ :sub:`f` about 2.8
 bins) the reset value of 8 serves peaks up to about 20 times the threshold,
 and 32 serves every peak that the sums can hold. The window should be no
@@ -484,33 +486,51 @@ floor(floor(*L*\ :sub:`green` × *G*\ (*b*) / 4096) × BOT_FACTOR / 4096), and
 a bin is above when *r*\ (*b*) > thr\ :sub:`b`\ (*b*).
 
 The merged width is the number of above bins from *s* + 1 to *s* +
-``BOT_BLANK``, inside the blanking interval. The record is flagged SHALLOW
-when it exceeds ``SHALLOW_LIMIT``, because a bottom that close to the surface
-merges with the surface return and cannot be a candidate.
+``BOT_BLANK`` that lie in the gate, inside the blanking interval. The record
+is flagged SHALLOW when it exceeds ``SHALLOW_LIMIT``, because a bottom that
+close to the surface merges with the surface return and cannot be a
+candidate.
 
-The decay table describes a return without a bottom. Entries 0 to
+The decay table describes a return without a bottom. Offsets 0 to
 ``BOT_BLANK`` hold the surface return with its backscatter relative to *A*,
-and later entries hold the backscatter relative to *A*\ :sub:`r` (relative to
-*A* when ``REF`` is 0). A table is made by passing noise-free returns of the
-survey's pulse, surface levels, clipping and backscatter, with no bottom, at
-eight or more sub-bin phases, through this arithmetic. Each entry is the
-largest ratio that any of them gives at its offset, *y*\ (*s* + *j*) / *A*
-read at offset *j* − *p* / 256 when ``PHASE`` is 1, raised by 5%, and
-entries are raised further until the interpolated table lies at or above
-every ratio. The subtraction then leaves no positive residual from the
+and later offsets hold the backscatter relative to *A*\ :sub:`r` (relative to
+*A* when ``REF`` is 0). ``REF`` is used with ``DECAY_STEP`` 0, because with a
+larger step the interpolation between the entries about offset
+``BOT_BLANK`` mixes the two parts.
+
+A table is made by passing noise-free returns of the survey's pulses,
+surface levels, clipping and backscatter, with no bottom, at eight or more
+sub-bin phases and with the start lanes that the survey will use, through
+sections 5.2 to 5.5. Returns whose *A* (or *A*\ :sub:`r` past the blanking) is
+0 are left out. Each entry is first the largest ratio that any of them gives
+at its offset, *y*\ (*s* + *j*) / *A* inside the blanking (read at offset
+*j* − *p* / 256 when ``PHASE`` is 1) and *y*\ (*s* + *j*) / *A*\ :sub:`r`
+past it, raised by 5% and rounded up. Entries are then raised until 65536
+*y*\ (*s* + *j*) ≤ *A* *E*\ (*j*) inside the blanking and 65536 *y*\ (*s* +
+*j*) ≤ *A*\ :sub:`r` *D*\ (*j*) past it hold for every return and every
+integer *j*, each time raising the lower of the two entries that the failing
+value reads. The subtraction then leaves no positive residual from the
 return's shape, and thr\ :sub:`b` covers the baseline noise. What remains is
-the shot noise of a strong surface return and its backscatter, which
-thr\ :sub:`b` does not include, and ratios of phases and levels that the
-table was not made from.
+the shot noise of a strong surface return and its backscatter (and, with
+``REF``, the noise of the reference bin), which thr\ :sub:`b` does not
+include, ratios of returns that the table was not made from, and ratios
+above 65535 / 65536, which no entry holds. A table made from clipped and
+unclipped returns together covers the larger, clipped tail, so it subtracts
+more than an unclipped return leaves and the merged width sees less.
 
 ``REF`` lets the subtraction follow backscatter whose level does not follow
 *y*\ (*s*), as under a clipped surface, whose filtered plateau is nearly the
 same at any overdrive. ``BOT_BLANK`` must then reach past the surface
-return's filtered tail, and a bottom within about 6 bins after the blanking
-adds to *A*\ :sub:`r` and is partly subtracted from itself. ``PHASE`` removes
-the change of *y*\ (*s* + *j*) / *A* with the surface's sub-bin position,
-which a table made without it must cover, so that the merged width sees
-bottoms closer to the surface.
+return's filtered tail, and a bottom within about 2σ\ :sub:`f` bins after the
+blanking adds to *A*\ :sub:`r` and is partly subtracted from itself.
+``PHASE`` takes out most of the change of *y*\ (*s* + *j*) / *A* with the
+surface's sub-bin position, which a table made without it must cover, so
+that the merged width sees bottoms closer to the surface. The rest, up to
+1.6% of *A* for a green start and 6.5% for an NIR start at \|*p*\| near 256
+with a pulse of 2 samples sigma, comes from *A* itself, which is taken at
+bin *s* and not at the peak. The clamp of *p* holds only while the NIR start
+is not held at *m*\ :sub:`nir` ± 16, that is while \|LANE_OFFSET\ :sub:`nir`
+− LANE_OFFSET\ :sub:`green`\| is at most 16 × 256 − 128.
 
 Bins *s* to *s* + ``BOT_BLANK`` are blanked. From bin *s* + ``BOT_BLANK`` + 1
 on, a candidate opens at an above bin and closes at the fourth consecutive
