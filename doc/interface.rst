@@ -508,8 +508,7 @@ at its offset, *y*\ (*s* + *j*) / *A* inside the blanking (read at offset
 past it, raised by 5% and rounded up. Entries are then raised until 65536
 *y*\ (*s* + *j*) ≤ *A* *E*\ (*j*) inside the blanking and 65536 *y*\ (*s* +
 *j*) ≤ *A*\ :sub:`r` *D*\ (*j*) past it hold for every return and every
-integer *j*, each time raising the lower of the two entries that the failing
-value reads. The subtraction then leaves no positive residual from the
+integer *j*. The subtraction then leaves no positive residual from the
 return's shape, and thr\ :sub:`b` covers the baseline noise. What remains is
 the shot noise of a strong surface return and its backscatter (and, with
 ``REF``, the noise of the reference bin), which thr\ :sub:`b` does not
