@@ -84,6 +84,7 @@ SHALLOW_LIMIT = 0x190
 DECAY_STEP = 0x194
 GROUP_INDEX = 0x198
 GREEN_TAIL = 0x19C
+DECAY_MODE = 0x1A0
 COEF_GREEN = 0x200
 COEF_NIR = 0x280
 GAIN_TABLE = 0x1000
@@ -107,6 +108,9 @@ STATUS_DECAY_BANK = 1 << 6
 STATUS_DECAY_PENDING = 1 << 7
 STATUS_ACTIVE_GEN = 0xF << 8
 STATUS_STAGED_GEN = 0xF << 12
+
+DECAY_MODE_REF = 1 << 0
+DECAY_MODE_PHASE = 1 << 1
 
 COUNTERS = [
     "TRIGGERS", "RECORDS", "DROPPED", "OVERRUNS", "T0_MISSING",
@@ -152,8 +156,9 @@ def setting_table(figures):
         (BOT_CONF_MIN, "BOT_CONF_MIN", 0x1F, 0),
         (SHALLOW_LIMIT, "SHALLOW_LIMIT", 0xFF, 3),
         (DECAY_STEP, "DECAY_STEP", 0x3, 0),
-        (GROUP_INDEX, "GROUP_INDEX", 0xFFFFFF, 5620480),
+        (GROUP_INDEX, "GROUP_INDEX", 0xFFFFFF, 5620367),
         (GREEN_TAIL, "GREEN_TAIL", 0x1F00FF, 80 | 8 << 16),
+        (DECAY_MODE, "DECAY_MODE", 0x3, 0),
     ]
     rows += [(COEF_GREEN + 4 * tap, f"COEF_GREEN[{tap}]", 0xFFF, 0) for tap in range(TAPS)]
     rows += [(COEF_NIR + 4 * tap, f"COEF_NIR[{tap}]", 0xFFF, 0) for tap in range(TAPS)]
@@ -307,6 +312,12 @@ class Settings:
     def green_tail(self):
         """Tail weight (Q0.8) and distance in bins of the green fit."""
         return self.copy[GREEN_TAIL] & 0xFF, self.copy[GREEN_TAIL] >> 16 & 0x1F
+
+    @property
+    def decay_mode(self):
+        """REF and PHASE bits of DECAY_MODE."""
+        mode = self.copy[DECAY_MODE]
+        return bool(mode & DECAY_MODE_REF), bool(mode & DECAY_MODE_PHASE)
 
     @property
     def coef_green(self):
