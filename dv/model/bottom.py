@@ -5,8 +5,8 @@
 5.5), from the green lane's filtered samples and both lanes' surfaces.
 
 ``search()`` returns a ``Bottom`` with the record's bottom fields and flags
-and a trace of the start, the residual, every candidate, the kept list and
-the selection.
+and a trace of the start, the reference amplitude and phase of DECAY_MODE,
+the residual, every candidate, the kept list and the selection.
 """
 
 from dataclasses import dataclass, field
@@ -36,6 +36,7 @@ KEPT = 8
 WIDTH_LIMIT = 63
 CONF_LIMIT = 31
 FRACTION_LIMIT = 128
+PHASE_LIMIT = 255
 # Filter support of output bin b: input bins b - 11 to b + 12 (section 5.3)
 FILTER_LEAD = 11
 FILTER_LAG = 12
@@ -64,6 +65,8 @@ class BottomSettings:
     offset_green: int = 0
     offset_nir: int = 0
     window: int = 8
+    ref: bool = False
+    phase: bool = False
 
     @classmethod
     def from_copy(cls, copy):
@@ -83,6 +86,8 @@ class BottomSettings:
             offset_green=signed16(copy[regs.LANE_OFFSET]),
             offset_nir=signed16(copy[regs.LANE_OFFSET] >> 16),
             window=copy[regs.SURF_WINDOW] & 0x3F,
+            ref=bool(copy[regs.DECAY_MODE] & regs.DECAY_MODE_REF),
+            phase=bool(copy[regs.DECAY_MODE] & regs.DECAY_MODE_PHASE),
         )
 
 
@@ -134,6 +139,9 @@ class Bottom:
     start: int = None
     start_amp: int = 0
     start_position: int = 0
+    reference_amp: int = 0
+    phase: int = 0
+    moved: np.ndarray = None
     candidates: list = field(default_factory=list)
     kept: list = field(default_factory=list)
     selected: Candidate = None
@@ -155,6 +163,7 @@ class Bottom:
         if self.start is None:
             return "  bottom no start"
         lines = [f"  bottom start {self.start_lane} s={self.start} A={self.start_amp}"
+                 f" A_r={self.reference_amp} p={self.phase}"
                  f" pos_start={self.start_position} merged={self.merged}"
                  f"{' SHALLOW' if self.shallow else ''}"]
         for candidate in self.candidates:
@@ -182,6 +191,40 @@ def table_curve(table, step, length):
     first = table[np.minimum(index, TABLE_LAST)]
     second = table[np.minimum(index + 1, TABLE_LAST)]
     return first + (((second - first) * rest) >> step)
+
+
+def start_phase(start, start_position, settings):
+    """Distance in 1/256 bin from the start bin to the start lane's surface
+    in the green lane, clamped to +-255."""
+    return clamp(start_position - 256 * start - settings.offset_green, -PHASE_LIMIT,
+                 PHASE_LIMIT)
+
+
+def reference_amplitude(y, start, amplitude, settings):
+    """A_r: A, or with REF the level of the last blanked bin (0 past the gate)."""
+    if not settings.ref:
+        return amplitude
+    last = start + settings.blank
+    if last > len(y) - 1:
+        return 0
+    return max(0, int(y[last]))
+
+
+def moved_curve(curve, phase, blank):
+    """E(0) to E(blank) from D(0) to D(blank) (curve), moved by phase p.
+
+    E(j) = D(j) + floor(|p| (D(j - sgn p) - D(j)) / 256) for 1 <= j <= blank,
+    E(0) = D(0), and D(blank + 1) is taken as D(blank)."""
+    base = np.asarray(curve[:blank + 1], dtype=np.int64)
+    moved = base.copy()
+    if phase == 0 or blank == 0:
+        return moved
+    if phase > 0:
+        neighbour = base[:-1]
+    else:
+        neighbour = np.append(base[2:], base[blank])
+    moved[1:] = base[1:] + ((abs(phase) * (neighbour - base[1:])) >> 8)
+    return moved
 
 
 def parabola_fraction(a, p, q):
@@ -254,12 +297,25 @@ def search(y, gain, noise, settings, decay, green, nir):
     result.start_position = start_position
     amplitude = max(0, int(y[start]))
     result.start_amp = amplitude
+    reference = reference_amplitude(y, start, amplitude, settings)
+    result.reference_amp = reference
+    phase = start_phase(start, start_position, settings)
+    result.phase = phase
+
+    # Decay curve D, and E over the blanking
+    length = gate - start
+    curve = table_curve(decay, settings.decay_step, max(length, settings.blank + 2))
+    moved = moved_curve(curve, phase if settings.phase else 0, settings.blank)
+    result.moved = moved
 
     # Residual and threshold
     threshold = ((noise * gain) >> 12) * settings.factor >> 12
     residual = np.zeros(gate, dtype=np.int64)
-    curve = table_curve(decay, settings.decay_step, gate - start)
-    residual[start:] = y[start:] - ((amplitude * curve) >> 16)
+    blanked = min(length, settings.blank + 1)
+    residual[start:start + blanked] = (y[start:start + blanked]
+                                       - ((amplitude * moved[:blanked]) >> 16))
+    residual[start + blanked:] = (y[start + blanked:]
+                                  - ((reference * curve[blanked:length]) >> 16))
     above = np.zeros(gate, dtype=bool)
     above[start:] = residual[start:] > threshold[start:]
     result.residual = residual
