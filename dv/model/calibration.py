@@ -6,12 +6,17 @@
 
 The decay table describes what follows the start bin of a return that has no
 bottom: the tail of the filtered surface pulse and the volume backscatter.
-``envelope()`` passes noise-free versions of the scenario's waves through the
-model's own arithmetic at several positions and sub-bin phases, and keeps, for
-every offset from the start bin, the largest ratio y(s + j) / y(s).
-``entries()`` turns it into table entries whose interpolation never falls
-below the envelope, so that a return without a bottom leaves no residual above
-zero from its shape alone.
+Noise-free returns of the scenario, at several positions and sub-bin phases,
+are passed through the model's own arithmetic, and for every offset j from
+the start bin the largest ratio is kept: y(s + j) / A up to BOT_BLANK and
+y(s + j) / A_r beyond it. ``entries()`` turns the ratios into table entries
+whose interpolation never falls below them, so that a return without a bottom
+leaves no residual above zero from its shape alone. With DECAY_MODE.PHASE the
+blanked ratios are read at offset j - p / 256, and the entries are raised
+further until the moved table E covers every ratio of its own phase.
+
+``decay_table()`` makes a table from given settings, mode and returns.
+``envelope()`` and ``surface_table()`` make the returns from stimulus waves.
 """
 
 import dataclasses
@@ -33,6 +38,8 @@ PHASES = 8
 NOISE_ESTIMATE = 71
 # Ratios below this are left at 0
 RATIO_FLOOR = 1e-4
+# Default share by which the ratios are raised
+DECAY_MARGIN = 0.05
 
 
 # Green lane offset: sub-bin phases of the lone pulse, its peak in lane counts
@@ -121,17 +128,14 @@ def settings_copy(values, build):
     return copy
 
 
-def envelope(values, gain_table, build, waves, positions, phases=PHASES):
-    """Largest y(s + j) / y(s) over the waves, positions and phases."""
+def stimulus_returns(values, build, waves, positions, phases=PHASES):
+    """Noise-free gates (samples, clip, noise, count) of the waves, without a
+    bottom, at the positions (bins) and phases sub-bin phases."""
     figures = FIGURES[build]
-    copy = settings_copy(values, build)
-    settings = Settings(copy, figures)
-    search = bottom.BottomSettings.from_copy(copy)
     gate = figures.gate
     bins = np.arange(gate, dtype=np.float64)
     noise = np.full(figures.channels, NOISE_ESTIMATE, dtype=np.int64)
     clip = np.zeros((figures.channels, gate), dtype=bool)
-    ratio = np.zeros(gate)
     for wave in waves:
         for position in positions:
             for phase in range(phases):
@@ -141,17 +145,199 @@ def envelope(values, gain_table, build, waves, positions, phases=PHASES):
                 for channel in range(figures.channels):
                     shape = return_shape(shifted, bins, channel == figures.nir)
                     samples[channel] = np.rint(shape).astype(np.int64)
-                lanes = dsp.process(samples, clip, noise, 1, settings, figures, gain_table)
-                lane, start, _ = bottom.start_bin(lanes["green"], lanes["nir"], search, gate)
-                if lane is None:
-                    continue
-                y = lanes["green_y"].astype(np.float64)
-                amplitude = max(0.0, y[start])
-                if amplitude == 0.0:
-                    continue
-                tail = y[start:] / amplitude
-                ratio[:tail.size] = np.maximum(ratio[:tail.size], tail)
-    return ratio
+                yield samples, clip, noise, 1
+
+
+def envelope(values, gain_table, build, waves, positions, phases=PHASES):
+    """Largest ratio at every offset over the waves, positions and phases:
+    y(s + j) / y(s), or y(s + j) / A_r past BOT_BLANK with DECAY_MODE.REF.
+    Returns with no surface are skipped. PHASE needs the ratio of every
+    phase, which decay_table() and surface_table() keep."""
+    collected = Envelope(settings_copy(values, build), build)
+    if collected.search.phase:
+        raise ValueError("DECAY_MODE.PHASE is set: use surface_table()")
+    for samples, clip, noise, count in stimulus_returns(values, build, waves, positions, phases):
+        collected.add_gate(samples, clip, noise, count, gain_table)
+    return collected.ratio
+
+
+def surface_table(values, gain_table, build, waves, positions, phases=PHASES,
+                  margin=DECAY_MARGIN):
+    """Decay table of the waves in the mode of values[DECAY_MODE]. Equal to
+    entries(envelope(...), DECAY_STEP, margin) when PHASE is 0."""
+    returns = stimulus_returns(values, build, waves, positions, phases)
+    return decay_table(values, build, gain_table, returns, margin=margin, skip_empty=True)
+
+
+# ------------------------------------------------------------------------------
+# Ratios of returns without a bottom, by mode
+# ------------------------------------------------------------------------------
+class Envelope:
+    """Largest ratios of noise-free returns without a bottom (section 5.5).
+
+    ``ratio[j]`` is the largest ratio read at offset j: y(s + j) / A for j up
+    to BOT_BLANK and y(s + j) / A_r beyond. With PHASE a blanked ratio at j is
+    read at offset j - p / 256, so ``ratio`` holds each return's ratios
+    interpolated to whole offsets, and ``moved[(j, p)]`` keeps the ratio at j
+    for the check of E.
+    """
+
+    def __init__(self, copy, build):
+        self.copy = copy
+        self.build = build
+        self.figures = FIGURES[build]
+        self.settings = Settings(copy, self.figures)
+        self.search = bottom.BottomSettings.from_copy(copy)
+        self.ratio = np.zeros(self.figures.gate)
+        self.moved = {}
+        self.returns = 0
+        self.empty = 0
+        self.unreferenced = 0
+
+    def add_gate(self, samples, clip, noise, count, gain_table):
+        """Passes one gate through the model's arithmetic. False when it has
+        no start bin."""
+        lanes = dsp.process(samples, clip, noise, count, self.settings, self.figures,
+                            gain_table)
+        return self.add(lanes)
+
+    def add(self, lanes):
+        """Adds the ratios of one processed gate (dsp.process). False when it
+        has no start bin."""
+        gate = self.figures.gate
+        search = self.search
+        lane, start, position = bottom.start_bin(lanes["green"], lanes["nir"], search, gate)
+        if lane is None:
+            self.empty += 1
+            return False
+        self.returns += 1
+        y = lanes["green_y"]
+        amplitude = max(0, int(y[start]))
+        if amplitude == 0:
+            return True
+        tail = y[start:].astype(np.float64)
+        blanked = min(tail.size, search.blank + 1)
+        ratio = tail / float(amplitude)
+
+        # Past the blanking, relative to A_r
+        if search.ref and tail.size > blanked:
+            reference = bottom.reference_amplitude(y, start, amplitude, search)
+            if reference > 0:
+                ratio[blanked:] = tail[blanked:] / float(reference)
+            else:
+                # No table covers these: the residual there is y itself
+                if (tail[blanked:] > 0).any():
+                    self.unreferenced += 1
+                ratio[blanked:] = 0.0
+
+        if not search.phase:
+            self.ratio[:ratio.size] = np.maximum(self.ratio[:ratio.size], ratio)
+            return True
+
+        # Blanked ratios, read at offset j - p / 256
+        phase = bottom.start_phase(start, position, search)
+        self.ratio[blanked:ratio.size] = np.maximum(self.ratio[blanked:ratio.size],
+                                                    ratio[blanked:])
+        shape = tail / float(amplitude)
+        aligned = aligned_ratios(shape, phase, blanked, search.blank)
+        self.ratio[:blanked] = np.maximum(self.ratio[:blanked], aligned)
+        for offset in range(blanked):
+            key = (offset, phase)
+            self.moved[key] = max(self.moved.get(key, 0.0), float(shape[offset]))
+        return True
+
+    def table(self, step, margin=DECAY_MARGIN):
+        """1,024 entries that cover every ratio raised by margin."""
+        table = entries(self.ratio, step, margin)
+        if self.search.phase and self.moved:
+            table = cover_moved(table, step, self.moved, self.search.blank, margin)
+        return table
+
+
+def aligned_ratios(shape, phase, blanked, blank):
+    """Ratios y(s + j) / A of one return, read at offset j - p / 256 and
+    interpolated to the whole offsets 0 to blanked - 1.
+
+    shape holds y(s + j) / A from j = 0. Offset 0 keeps its ratio, because
+    E(0) is D(0), and so does offset BOT_BLANK for p < 0, because E(BOT_BLANK)
+    then reads D(BOT_BLANK) alone."""
+    share = abs(phase) / 256.0
+    aligned = np.array(shape[:blanked], dtype=np.float64)
+    for offset in range(1, blanked):
+        if phase > 0:
+            after = shape[offset + 1] if offset + 1 < shape.size else shape[offset]
+            aligned[offset] = shape[offset] + share * (after - shape[offset])
+        elif phase < 0 and offset < blank:
+            aligned[offset] = shape[offset] + share * (shape[offset - 1] - shape[offset])
+    return aligned
+
+
+def wanted_entry(ratio, margin):
+    if ratio < RATIO_FLOOR:
+        return 0
+    return int(min(np.ceil(UNIT * ratio * (1.0 + margin)), ENTRY_LIMIT))
+
+
+def cover_moved(table, step, moved, blank, margin):
+    """Raises entries until E(j) of every phase p lies at or above the raised
+    ratio kept for (j, p). Both entries under each D that E(j) reads are
+    raised by the shortfall, which raises E(j) by as much."""
+    table = np.array(table, dtype=np.int64)
+    phases = sorted({phase for _, phase in moved})
+    wanted = {phase: np.zeros(blank + 1, dtype=np.int64) for phase in phases}
+    for (offset, phase), ratio in moved.items():
+        wanted[phase][offset] = max(wanted[phase][offset], wanted_entry(ratio, margin))
+    for _ in range(regs.TABLE_ENTRIES):
+        short_any = False
+        for phase in phases:
+            curve = bottom.table_curve(table, step, blank + 2)
+            moved_curve = bottom.moved_curve(curve, phase, blank)
+            short = wanted[phase] - moved_curve
+            for offset in np.flatnonzero(short > 0):
+                short_any = True
+                lift = int(short[offset])
+                read = {int(offset)}
+                if offset > 0 and phase > 0:
+                    read.add(int(offset) - 1)
+                elif offset > 0 and phase < 0:
+                    read.add(min(int(offset) + 1, blank))
+                indices = set()
+                for position in read:
+                    index = min(position >> step, bottom.TABLE_LAST)
+                    indices.add(index)
+                    if position & ((1 << step) - 1):
+                        indices.add(min(index + 1, bottom.TABLE_LAST))
+                for index in indices:
+                    table[index] = min(ENTRY_LIMIT, table[index] + lift)
+        if not short_any:
+            return table
+    raise AssertionError("decay table entries do not cover the moved ratios")
+
+
+# ------------------------------------------------------------------------------
+# Table for given settings and mode
+# ------------------------------------------------------------------------------
+def decay_table(values, build, gain_table, returns, mode=None, margin=DECAY_MARGIN,
+                skip_empty=False):
+    """Decay table (1,024 entries) for the settings values ({offset: value},
+    defaults elsewhere) in DECAY_MODE mode (values[DECAY_MODE] when None).
+
+    returns: noise-free gates without a bottom, each (samples, clip, noise,
+    count) as dsp.process takes them. A gate with no start bin raises
+    ValueError unless skip_empty. With mode 0 the table equals the one that
+    entries() makes from the same returns' ratios y(s + j) / y(s).
+    """
+    values = dict(values)
+    if mode is not None:
+        values[regs.DECAY_MODE] = mode
+    copy = settings_copy(values, build)
+    collected = Envelope(copy, build)
+    for samples, clip, noise, count in returns:
+        if not collected.add_gate(samples, clip, noise, count, gain_table) and not skip_empty:
+            raise ValueError("a calibration return has no surface")
+    if collected.returns == 0:
+        raise ValueError("no calibration return has a surface")
+    return collected.table(copy[regs.DECAY_STEP], margin)
 
 
 def entries(ratio, step, margin=0.05):
