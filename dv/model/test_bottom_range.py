@@ -2,7 +2,8 @@
 # ==============================================================================
 # test_bottom_range.py : directed checks of the bottom and range models
 # ==============================================================================
-"""Directed checks of bottom.py and ranging.py.
+"""Directed checks of bottom.py, ranging.py and the decay tables of
+calibration.py.
 
 Every expected value below was worked out by hand from the interface
 specification (sections 5.5, 5.6, 5.7 and 7); the working is in the comments.
@@ -487,6 +488,293 @@ def test_settings_from_copy():
     settings = BottomSettings.from_copy(copy)
     assert (settings.offset_green, settings.offset_nir) == (128, -128)
     assert (settings.width_min, settings.width_max) == (5, 42)
+
+
+# ------------------------------------------------------------------------------
+# Decay modes: reference amplitude (DECAY_MODE.REF)
+# ------------------------------------------------------------------------------
+def ref_table():
+    # T[0..4] = 16385, T[5] = 49152, T[6] = 32768, T[7] = 16384, the rest 0.
+    # DECAY_STEP 0, so D(j) = T[j].
+    table = np.zeros(1024, dtype=np.int64)
+    table[:5] = 16385
+    table[5], table[6], table[7] = 49152, 32768, 16384
+    return table
+
+
+def test_ref_inside_gate():
+    # s = m_green = 10, BOT_BLANK 4, A = y(10) = 1000, A_r = y(14) = 401.
+    # Blanked, floor(1000 * 16385 / 65536) = floor(250.02) = 250:
+    # r(10..14) = 750, 250, 50, 0, 151.
+    # Past the blanking with A_r: floor(401 * 49152 / 65536) = floor(300.75) = 300,
+    # floor(401 * 32768 / 65536) = floor(200.5) = 200,
+    # floor(401 * 16384 / 65536) = floor(100.25) = 100, then 0:
+    # r(15) = 300 - 300 = 0, r(16) = 500 - 200 = 300, r(17) = 100 - 100 = 0,
+    # r(20) = 150.
+    gate = 64
+    y = lane(gate, {8: 200, 10: 1000, 11: 500, 12: 300, 13: 250, 14: 401,
+                    15: 300, 16: 500, 17: 100, 20: 150})
+    green = LaneSurface(True, start=8, peak=10, position=2560)
+    settings = BottomSettings(blank=4, factor=FACTOR, window=4, ref=True)
+    result = bottom.search(y, flat_gain(gate), NOISE, settings, ref_table(), green, NONE)
+    assert result.start == 10 and result.start_amp == 1000 and result.reference_amp == 401
+    assert result.residual[10:21].tolist() == [750, 250, 50, 0, 151, 0, 300, 0, 0, 0, 150]
+    # Merged width over 11..14 against thr 100: 250 and 151 are above, so 2.
+    # Candidate: 16 above, 17..19 not, 20 above, 21..24 not: closes at 24,
+    # width 2, m = 16, amp 300, conf floor(1200 / 100) = 12.
+    assert result.merged == 2 and not result.shallow
+    assert [summary(c) for c in result.candidates] == [(16, 24, 2, 16, 300, 12)]
+
+    # REF 0 takes A_r = A = 1000: floor(1000 * 49152 / 65536) = 750,
+    # floor(1000 * 32768 / 65536) = 500, floor(1000 * 16384 / 65536) = 250:
+    # r(15) = -450, r(16) = 0, r(17) = -150, r(20) = 150. The blanking is the
+    # same. One candidate at 20 closing at 24, conf floor(600 / 100) = 6.
+    settings = BottomSettings(blank=4, factor=FACTOR, window=4)
+    result = bottom.search(y, flat_gain(gate), NOISE, settings, ref_table(), green, NONE)
+    assert result.reference_amp == 1000
+    assert result.residual[10:21].tolist() == [750, 250, 50, 0, 151, -450, 0, -150, 0, 0, 150]
+    assert [summary(c) for c in result.candidates] == [(20, 24, 1, 20, 150, 6)]
+
+
+def test_ref_negative_level():
+    # A_r = max(0, y(14)) = max(0, -50) = 0, so past the blanking r = y:
+    # r(15) = 300, r(16) = 500. The blanking still uses A = 1000:
+    # r(14) = -50 - 250 = -300.
+    gate = 64
+    y = lane(gate, {10: 1000, 14: -50, 15: 300, 16: 500})
+    green = LaneSurface(True, start=8, peak=10, position=2560)
+    settings = BottomSettings(blank=4, factor=FACTOR, window=4, ref=True)
+    result = bottom.search(y, flat_gain(gate), NOISE, settings, ref_table(), green, NONE)
+    assert result.reference_amp == 0
+    assert result.residual[14:18].tolist() == [-300, 300, 500, 0]
+
+
+def test_ref_beyond_gate():
+    # s = 40 in a gate of 64 (S - 1 = 63). BOT_BLANK 23 puts the reference
+    # bin at 63, inside: A_r = y(63) = 77. BOT_BLANK 24 puts it at 64, beyond
+    # S - 1: A_r = 0. Every bin from s on is blanked in both, so the residual
+    # uses A = 1000 with D = 0 past T[7]: r(40) = 1000 - 250 = 750,
+    # r(63) = 77 - 0 = 77.
+    gate = 64
+    y = lane(gate, {40: 1000, 63: 77})
+    green = LaneSurface(True, start=38, peak=40, position=10240)
+    for blank, reference in ((23, 77), (24, 0)):
+        settings = BottomSettings(blank=blank, factor=FACTOR, window=4, ref=True)
+        result = bottom.search(y, flat_gain(gate), NOISE, settings, ref_table(), green, NONE)
+        assert result.start == 40 and result.reference_amp == reference, (blank, result.reference_amp)
+        assert result.residual[40] == 750 and result.residual[63] == 77
+        assert result.candidates == []
+
+
+# ------------------------------------------------------------------------------
+# Decay modes: table moved by the start's phase (DECAY_MODE.PHASE)
+# ------------------------------------------------------------------------------
+def phase_table():
+    # D(0..6) = 60000, 40000, 30000, 20000, 10000, 8000, 4000 (DECAY_STEP 0)
+    table = np.zeros(1024, dtype=np.int64)
+    table[:7] = [60000, 40000, 30000, 20000, 10000, 8000, 4000]
+    return table
+
+
+def phase_search(position, green_offset=0, phase=True, nir=NONE, start_peak=10,
+                 nir_offset=0):
+    """A = y(s) = 65536 and y = 0 after s, so r(s) = 65536 - E(0) and
+    r(s + j) = -E(j) up to BOT_BLANK 4, then -D(j)."""
+    gate = 64
+    y = lane(gate, {start_peak: 65536})
+    green = NONE if nir.found else LaneSurface(True, start=8, peak=start_peak,
+                                               position=position)
+    settings = BottomSettings(blank=4, factor=FACTOR, window=4, phase=phase,
+                              offset_green=green_offset, offset_nir=nir_offset)
+    return bottom.search(y, flat_gain(gate), NOISE, settings, phase_table(), green, nir)
+
+
+def test_phase_positive():
+    # pos = 2660, s = 10: p = 2660 - 2560 - 0 = 100. E(j) = D(j) +
+    # floor(100 (D(j - 1) - D(j)) / 256):
+    # E(1) = 40000 + floor(2000000 / 256) = 40000 + floor(7812.5) = 47812
+    # E(2) = 30000 + floor(1000000 / 256) = 30000 + floor(3906.25) = 33906
+    # E(3) = 20000 + 3906 = 23906
+    # E(4) = 10000 + 3906 = 13906 (j = BOT_BLANK reads D(3))
+    # E(0) = D(0) = 60000, and j = 5, 6 keep D: 8000, 4000.
+    result = phase_search(2660)
+    assert result.phase == 100
+    assert result.moved.tolist() == [60000, 47812, 33906, 23906, 13906]
+    assert result.residual[10:17].tolist() == [5536, -47812, -33906, -23906, -13906,
+                                               -8000, -4000]
+
+
+def test_phase_negative():
+    # pos = 2460: p = -100. E(j) = D(j) + floor(100 (D(j + 1) - D(j)) / 256):
+    # E(1) = 40000 + floor(-1000000 / 256) = 40000 + floor(-3906.25) = 36093
+    # E(2) = 30000 - 3907 = 26093
+    # E(3) = 20000 - 3907 = 16093
+    # E(4) = 10000 + floor(100 (D(4) - D(4)) / 256) = 10000, because D(5) is
+    # taken as D(4) at j = BOT_BLANK. j = 5 keeps D(5) = 8000.
+    result = phase_search(2460)
+    assert result.phase == -100
+    assert result.moved.tolist() == [60000, 36093, 26093, 16093, 10000]
+    assert result.residual[10:16].tolist() == [5536, -36093, -26093, -16093, -10000, -8000]
+
+
+def test_phase_zero_and_off():
+    # pos = 2560: p = 0 and E = D.
+    result = phase_search(2560)
+    assert result.phase == 0
+    assert result.residual[10:16].tolist() == [5536, -40000, -30000, -20000, -10000, -8000]
+    # PHASE 0 with p = 100 in the trace: E = D all the same.
+    result = phase_search(2660, phase=False)
+    assert result.phase == 100
+    assert result.residual[10:16].tolist() == [5536, -40000, -30000, -20000, -10000, -8000]
+
+
+def test_phase_clamp():
+    # pos = 2860: 300 is held at 255.
+    # E(1) = 40000 + floor(255 * 20000 / 256) = 40000 + floor(19921.875) = 59921
+    # E(2) = 30000 + floor(255 * 10000 / 256) = 30000 + floor(9960.94) = 39960
+    # E(3) = 29960, E(4) = 19960
+    result = phase_search(2860)
+    assert result.phase == 255
+    assert result.residual[10:16].tolist() == [5536, -59921, -39960, -29960, -19960, -8000]
+    # pos = 2260: -300 is held at -255.
+    # E(1) = 40000 + floor(-2550000 / 256) = 40000 + floor(-9960.94) = 30039
+    # E(2) = 20039, E(3) = 10039, E(4) = D(4) = 10000
+    result = phase_search(2260)
+    assert result.phase == -255
+    assert result.residual[10:16].tolist() == [5536, -30039, -20039, -10039, -10000, -8000]
+    # Exactly 255 and -255 are not changed: pos = 2815 and 2305.
+    assert phase_search(2815).phase == 255 and phase_search(2305).phase == -255
+    # 256 is held: E(1) = 59921 as above
+    assert phase_search(2816).residual[11] == -59921
+
+
+def test_phase_lane_offsets():
+    # Green offset -40 with a green start: pos = 2600, s = 10,
+    # p = 2600 - 2560 + 40 = 80.
+    # E(1) = 40000 + floor(80 * 20000 / 256) = 40000 + 6250 = 46250
+    # E(4) = 10000 + floor(80 * 10000 / 256) = 10000 + 3125 = 13125
+    result = phase_search(2600, green_offset=-40)
+    assert result.phase == 80 and result.residual[11] == -46250 and result.residual[14] == -13125
+
+    # NIR start: m_nir = 10, offsets NIR 128 and green -40:
+    # s = 10 + floor((128 + 40 + 128) / 256) = 10 + 1 = 11. pos_start = 2700,
+    # p = 2700 - 256 * 11 + 40 = -76. y(11) = 65536.
+    # E(1) = 40000 + floor(76 * (30000 - 40000) / 256) = 40000 + floor(-2968.75) = 37031
+    # E(2) = 27031, E(3) = 17031, E(4) = D(4) = 10000 (j = BOT_BLANK, p < 0)
+    nir = LaneSurface(True, start=8, peak=10, position=2700)
+    result = phase_search(0, green_offset=-40, nir=nir, start_peak=11, nir_offset=128)
+    assert result.start_lane == "nir" and result.start == 11 and result.phase == -76
+    assert result.residual[11:17].tolist() == [5536, -37031, -27031, -17031, -10000, -8000]
+
+
+def test_phase_interpolated_step():
+    # DECAY_STEP 1, T[0] = 60000, T[1] = 40000, T[2] = 20000:
+    # D(0) = 60000, D(1) = 60000 + floor(-20000 / 2) = 50000, D(2) = 40000,
+    # D(3) = 30000, D(4) = 20000. p = 128, BOT_BLANK 4:
+    # E(1) = 50000 + floor(128 * 10000 / 256) = 55000, E(2) = 45000,
+    # E(3) = 35000, E(4) = 25000. D(5) = 20000 + floor(-20000 / 2) = 10000.
+    gate = 64
+    y = lane(gate, {10: 65536})
+    table = np.zeros(1024, dtype=np.int64)
+    table[:3] = [60000, 40000, 20000]
+    green = LaneSurface(True, start=8, peak=10, position=2688)
+    settings = BottomSettings(blank=4, factor=FACTOR, window=4, phase=True, decay_step=1)
+    result = bottom.search(y, flat_gain(gate), NOISE, settings, table, green, NONE)
+    assert result.phase == 128
+    assert result.residual[10:16].tolist() == [5536, -55000, -45000, -35000, -25000, -10000]
+
+
+def test_phase_and_ref():
+    # Both bits. A = 65536, A_r = max(0, y(14)) = 32768. p = 100 as in
+    # test_phase_positive, so the blanking sees E with y(14) added:
+    # r(14) = 32768 - 13906 = 18862. Past it: floor(32768 * 8000 / 65536) = 4000,
+    # floor(32768 * 4000 / 65536) = 2000: r(15) = -4000, r(16) = -2000.
+    gate = 64
+    y = lane(gate, {10: 65536, 14: 32768})
+    green = LaneSurface(True, start=8, peak=10, position=2660)
+    settings = BottomSettings(blank=4, factor=FACTOR, window=4, phase=True, ref=True)
+    result = bottom.search(y, flat_gain(gate), NOISE, settings, phase_table(), green, NONE)
+    assert result.reference_amp == 32768 and result.phase == 100
+    assert result.residual[10:17].tolist() == [5536, -47812, -33906, -23906, 18862, -4000, -2000]
+
+
+def test_decay_mode_from_copy():
+    import regs
+
+    copy = regs.default_copy(regs.FIGURES["small"])
+    assert copy[regs.DECAY_MODE] == 0 and regs.DECAY_MODE == 0x1A0
+    assert copy[regs.GROUP_INDEX] == 5620367
+    for mode, ref, phase in ((0, False, False), (1, True, False), (2, False, True),
+                             (3, True, True)):
+        copy[regs.DECAY_MODE] = mode
+        settings = BottomSettings.from_copy(copy)
+        assert (settings.ref, settings.phase) == (ref, phase), mode
+    name, mask, default = regs.setting_table(regs.FIGURES["large"])[regs.DECAY_MODE]
+    assert (name, mask, default) == ("DECAY_MODE", 0x3, 0)
+
+
+# ------------------------------------------------------------------------------
+# Decay tables by mode (section 5.5 procedure)
+# ------------------------------------------------------------------------------
+def collected_table(mode, y_values, position, margin=0.0):
+    import calibration
+    import regs
+
+    values = {regs.BOT_BLANK: 3, regs.DECAY_MODE: mode, regs.SURF_WINDOW: 8}
+    envelope = calibration.Envelope(calibration.settings_copy(values, "small"), "small")
+    y = lane(1024, y_values)
+    green = LaneSurface(True, start=8, peak=10, position=position)
+    assert envelope.add({"green": green, "nir": NONE, "green_y": y})
+    return envelope.table(0, margin)
+
+
+def test_decay_table_ref():
+    # s = 10, BOT_BLANK 3, y(10..15) = 10000, 5000, 4500, 1000, 800, 400,
+    # margin 0, so each entry is ceil(65536 * ratio), at most 65535.
+    # Blanked, over A = 10000: 1 -> 65535, 0.5 -> 32768, 0.45 -> ceil(29491.2)
+    # = 29492, 0.1 -> ceil(6553.6) = 6554.
+    # Past it, REF 0 over A: 0.08 -> ceil(5242.88) = 5243, 0.04 -> 2622.
+    # REF 1 over A_r = y(13) = 1000: 0.8 -> ceil(52428.8) = 52429,
+    # 0.4 -> ceil(26214.4) = 26215.
+    shape = {10: 10000, 11: 5000, 12: 4500, 13: 1000, 14: 800, 15: 400}
+    table = collected_table(0, shape, 2560)
+    assert table[:7].tolist() == [65535, 32768, 29492, 6554, 5243, 2622, 0]
+    table = collected_table(1, shape, 2560)
+    assert table[:7].tolist() == [65535, 32768, 29492, 6554, 52429, 26215, 0]
+    # Margin 5%: 0.5 -> ceil(34406.4) = 34407, 0.8 -> ceil(55050.24) = 55051
+    table = collected_table(1, shape, 2560, margin=0.05)
+    assert table[1] == 34407 and table[4] == 55051
+
+
+def test_decay_table_phase():
+    # pos = 2432: p = -128, shape 1, 0.5, 0.45, 0.1 over A, BOT_BLANK 3.
+    # Read at offset j + 0.5 and interpolated to whole offsets:
+    # offset 1: 0.5 + 0.5 (1 - 0.5) = 0.75 -> 49152
+    # offset 2: 0.45 + 0.5 (0.5 - 0.45) = 0.475 -> ceil(31129.6) = 31130
+    # offset 3 = BOT_BLANK with p < 0 keeps 0.1 -> 6554, offset 0 keeps 65535.
+    # E of p = -128 must cover ceil(65536 r(j)) = 32768, 29492, 6554:
+    # E(1) = 49152 + floor(128 (31130 - 49152) / 256) = 49152 - 9011 = 40141, covered
+    # E(2) = 31130 + floor(128 (6554 - 31130) / 256) = 31130 - 12288 = 18842,
+    #   short by 10650, so D(2) and D(3) are raised to 41780 and 17204
+    # E(3) = D(3), covered.
+    # Again: E(1) = 49152 + floor(128 (41780 - 49152) / 256) = 45466,
+    # E(2) = 41780 + floor(128 (17204 - 41780) / 256) = 29492, E(3) = 17204.
+    # Offset 4 over A: 800 / 10000 = 0.08 -> 5243 (REF 0).
+    shape = {10: 10000, 11: 5000, 12: 4500, 13: 1000, 14: 800}
+    table = collected_table(2, shape, 2432)
+    assert table[:6].tolist() == [65535, 49152, 41780, 17204, 5243, 0]
+    # The moved table of the search covers the return: with A = 10000,
+    # floor(10000 E(j) / 65536) = 6937, 4500, 2625 against y = 5000, 4500, 1000.
+    import regs
+
+    gate = 1024
+    y = lane(gate, shape)
+    green = LaneSurface(True, start=8, peak=10, position=2432)
+    settings = BottomSettings(blank=3, factor=FACTOR, window=8, phase=True)
+    result = bottom.search(y, flat_gain(gate), NOISE, settings, table, green, NONE)
+    assert result.moved.tolist() == [65535, 45466, 29492, 17204]
+    assert result.residual[11:14].tolist() == [5000 - 6937, 0, 1000 - 2625]
+    assert regs.DECAY_MODE_PHASE == 2
 
 
 # ------------------------------------------------------------------------------
