@@ -561,7 +561,7 @@ def test_ref_beyond_gate():
     for blank, reference in ((23, 77), (24, 0)):
         settings = BottomSettings(blank=blank, factor=FACTOR, window=4, ref=True)
         result = bottom.search(y, flat_gain(gate), NOISE, settings, ref_table(), green, NONE)
-        assert result.start == 40 and result.reference_amp == reference, (blank, result.reference_amp)
+        assert result.start == 40 and result.reference_amp == reference, blank
         assert result.residual[40] == 750 and result.residual[63] == 77
         assert result.candidates == []
 
