@@ -88,6 +88,7 @@ package tb_pkg;
   localparam logic [ADDR_W-1:0] REG_DECAY_STEP    = 13'h194;
   localparam logic [ADDR_W-1:0] REG_GROUP_INDEX   = 13'h198;
   localparam logic [ADDR_W-1:0] REG_GREEN_TAIL    = 13'h19C;
+  localparam logic [ADDR_W-1:0] REG_DECAY_MODE    = 13'h1A0;
   localparam logic [ADDR_W-1:0] REG_COEF_GREEN    = 13'h200;
   localparam logic [ADDR_W-1:0] REG_COEF_NIR      = 13'h280;
   localparam logic [ADDR_W-1:0] REG_COUNTERS      = 13'h300;
@@ -195,8 +196,9 @@ package tb_pkg;
     table_out.push_back(make_register(REG_BOT_CONF_MIN, "BOT_CONF_MIN", 32'h1F, 32'd0));
     table_out.push_back(make_register(REG_SHALLOW_LIMIT, "SHALLOW_LIMIT", 32'hFF, 32'd3));
     table_out.push_back(make_register(REG_DECAY_STEP, "DECAY_STEP", 32'h3, 32'd0));
-    table_out.push_back(make_register(REG_GROUP_INDEX, "GROUP_INDEX", 32'hFF_FFFF, 32'd5_620_480));
+    table_out.push_back(make_register(REG_GROUP_INDEX, "GROUP_INDEX", 32'hFF_FFFF, 32'd5_620_367));
     table_out.push_back(make_register(REG_GREEN_TAIL, "GREEN_TAIL", 32'h1F_00FF, 32'h8_0050));
+    table_out.push_back(make_register(REG_DECAY_MODE, "DECAY_MODE", 32'h3, 32'd0));
     for (int t = 0; t < TAPS; t++) begin
       table_out.push_back(make_register(REG_COEF_GREEN + 13'(4 * t),
                                         $sformatf("COEF_GREEN[%0d]", t), 32'hFFF, 32'd0));
@@ -217,7 +219,7 @@ package tb_pkg;
     list.push_back(13'h13C);
     for (int c = CHANNELS; c < 8; c++) list.push_back(REG_WEIGHT + 13'(4 * c));
     list.push_back(13'h17C);
-    list.push_back(13'h1A0);
+    list.push_back(13'h1A4);
     list.push_back(13'h1FC);
     list.push_back(13'h260);
     list.push_back(13'h27C);
