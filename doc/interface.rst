@@ -897,8 +897,9 @@ A setting write and commit step 1 in the same cycle         Cannot occur: the wr
 A setting write and commit step 2 in the same cycle         Step 2 copies the staged copy, the write goes to the
                                                             software copy, and the two never mix
 A table write and commit step 2                             Cannot occur: table writes are refused while busy
-A table read and commit step 2 in the same cycle            The read is ordered after the swap and reads the new
-                                                            inactive bank
+A table-window read and commit step 2 in cycle *X*          A read with its AR handshake in cycle *X* − 3 or
+                                                            later is ordered after the swap and reads the new
+                                                            inactive bank. An earlier read reads the old one
 A table-window read and write of one word                   A read taken in or before the cycle of the write is
                                                             served first and returns the word before the write
 COMMIT while a commit is busy                               Ignored, STATUS.COMMIT_ERR set
