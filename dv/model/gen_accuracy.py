@@ -55,7 +55,7 @@ END_MARGIN = 16
 
 # Detection settings, the same in every case
 NOISE_MARGIN = 6.0       # surface threshold in standard deviations of the filtered noise
-SURF_WINDOW = 16
+SURF_WINDOW = 32
 T0_LEVEL = 0.5           # T0 threshold at this fraction of the nominal pickoff
 T0_WINDOW_START = 4      # cycles after the trigger
 T0_WINDOW_LENGTH = 16
