@@ -39,6 +39,7 @@ TEMPLATE_CENTRE = (TAPS - 1) / 2
 COEF_LIMIT = 2047
 FILTER_LIMIT = (1 << 23) - 1
 FACTOR_LIMIT = 0xFFFF
+LANE_LIMIT = (1 << 17) - 1
 HALF_BIN = 128
 
 # Register program
@@ -218,12 +219,19 @@ def program(plan, instrument):
     green = instrument.green
     coefficients = template(instrument.pulse_sigma)
 
-    # Full-scale lane inputs, for the filter shift
+    # Full-scale lane inputs, for the combine and filter shifts. A plan for
+    # N-shot sums asks for the headroom of N full-scale shots, and the combine
+    # shift is raised until such a sum fits the lane without saturating.
     top = [(waveforms.FULL_SCALE - c.baseline) for c in instrument.channels]
-    shift = plan.combine_shift
+    headroom = getattr(plan, "lane_headroom", 1)
     gain_top = GAIN_HIGH / 4096.0
-    green_full = sum(plan.weights[c] * top[c] for c in green) / 2 ** shift * gain_top
-    nir_full = plan.weights[nir] * top[nir] / 2 ** shift
+    green_top = headroom * sum(plan.weights[c] * top[c] for c in green) * gain_top
+    nir_top = headroom * plan.weights[nir] * top[nir]
+    shift = plan.combine_shift
+    while max(green_top, nir_top) / 2 ** shift > LANE_LIMIT:
+        shift += 1
+    green_full = green_top / 2 ** shift
+    nir_full = nir_top / 2 ** shift
     green_shift, green_factor = lane_filter_settings(
         instrument, green, plan.weights, coefficients, green_full)
     nir_shift, nir_factor = lane_filter_settings(
@@ -264,7 +272,7 @@ def program(plan, instrument):
     for channel, weight in enumerate(plan.weights):
         values[regs.WEIGHT + 4 * channel] = weight
     values.update({
-        regs.COMBINE_SHIFT: plan.combine_shift,
+        regs.COMBINE_SHIFT: shift,
         regs.NIR_GAIN: 4096,
         regs.GAIN_STEP: plan.gain_step,
         regs.FILT_SHIFT: green_shift | nir_shift << 8,
@@ -290,6 +298,13 @@ def level_for(snr, channels, instrument, weights):
     w = [weights[c] for c in channels]
     unit = waveforms.lane_snr_db(gains, floors, w)
     return 10.0 ** ((snr - unit) / 20.0)
+
+
+def lane_snr_at(level, channels, instrument, weights):
+    """Peak SNR (dB) of a lane at the scene level level."""
+    amplitudes = [instrument.channels[c].gain * level for c in channels]
+    floors = [instrument.channels[c].floor for c in channels]
+    return waveforms.lane_snr_db(amplitudes, floors, [weights[c] for c in channels])
 
 
 def clipping_level(channels, instrument):
