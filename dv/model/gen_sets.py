@@ -68,12 +68,32 @@ NEAR = gen_bottom.NEAR
 DEEP = gen_bottom.DEEP
 SHALLOW = gen_bottom.SHALLOW
 
-# Surface sets: peak SNR bands of the reporting lane, records per band and water
-SURFACE_BANDS = ((20.0, 23.0, 60), (23.0, 28.0, 50), (28.0, 34.0, 45), (34.0, 40.0, 45))
+# Surface sets: peak SNR bands of the reporting lane, records per band and
+# water. FULL stands for the lane's own full scale, the noise-free peak at
+# which its first channel reaches 4,095.
+FULL = None
+SURFACE_BANDS = ((20.0, 23.0, 60), (23.0, 28.0, 50), (28.0, 34.0, 45), (34.0, 40.0, 45),
+                 (40.0, 47.0, 45), (47.0, 54.0, 45), (54.0, FULL, 45))
 SURFACE_WATERS = (CLEAR, TURBID)
 OTHER_SNR = (22.0, 42.0)
 SURFACE_BOTTOM = dict(depth=RESOLVED, bottom_share=0.8)
 SURFACE_BOTTOM_SNR = (12.0, 30.0)
+
+# N-shot surface sets: one single-shot SNR range per case, drawn per sequence,
+# and sequences of the build's largest N per case
+SUM_SHOTS = dict(large=64, small=16)
+SUM_SEQUENCES = dict(large=1, small=4)
+SUM_BANDS = ((20.0, 34.0, 8), (34.0, 47.0, 8), (47.0, FULL, 16))
+# The NIR weight of the large build is raised with the combine shift that a
+# 64-shot sum of the green channels needs, so that the NIR lane keeps its
+# single-shot resolution (section 5.2 of the interface specification).
+SUM_WEIGHTS = dict(large=gen_accuracy.LARGE_WEIGHTS[:-1] + (64,),
+                   small=gen_accuracy.SMALL_WEIGHTS)
+
+
+@dataclass(frozen=True)
+class SumPlan(Plan):
+    lane_headroom: int = 1   # full-scale shots that the lane holds without saturating
 
 
 @dataclass(frozen=True)
@@ -84,20 +104,29 @@ class Job:
     condition: str          # "nir", "nir_off" or "nir_empty"
 
 
+def full_scale_snr(build, lane, weights):
+    """Peak SNR (dB) of the lane's noise-free return at its clipping level."""
+    instrument = INSTRUMENTS[build]
+    channels = [instrument.nir] if lane == "nir" else instrument.green
+    level = gen_accuracy.clipping_level(channels, instrument)
+    return gen_accuracy.lane_snr_at(level, channels, instrument, weights)
+
+
 def surface_jobs(build, lane, seed):
     scene = AIRCRAFT if build == "large" else DRONE
+    top = full_scale_snr(build, lane, scene["weights"])
     jobs = []
     number = 0
     for water_index, water in enumerate(SURFACE_WATERS):
         for band_index, (low, high, count) in enumerate(SURFACE_BANDS):
             number += 1
             condition = "nir"
-            nir_snr = (low, high)
+            nir_snr = (low, top if high is FULL else high)
             green_snr = OTHER_SNR
             plan_lane = "nir"
             if lane == "green":
                 # Both fallbacks in each water, the NIR channel off or its lane empty
-                green_snr = (low, high)
+                green_snr = nir_snr
                 if (band_index + water_index) % 2 == 0:
                     condition, plan_lane, nir_snr = "nir_off", "green", OTHER_SNR
                 else:
@@ -108,6 +137,38 @@ def surface_jobs(build, lane, seed):
                         **SURFACE_BOTTOM, **STRETCH, **scene)
             name = f"set_surface_{lane}_{build}_{number}"
             jobs.append(Job(name, f"set_surface_{lane}_{build}", plan, condition))
+    return jobs
+
+
+def sum_jobs(build, lane, seed):
+    """N-shot sequences at the build's largest N, with settings that hold a sum
+    of full-scale shots. The green sets alternate the NIR channel off and
+    empty, as the single-shot sets do."""
+    scene = dict(AIRCRAFT if build == "large" else DRONE, weights=SUM_WEIGHTS[build])
+    shots = SUM_SHOTS[build]
+    top = full_scale_snr(build, lane, scene["weights"])
+    jobs = []
+    number = 0
+    for low, high, cases in SUM_BANDS:
+        for _ in range(cases):
+            number += 1
+            water = SURFACE_WATERS[number % len(SURFACE_WATERS)]
+            condition = "nir"
+            nir_snr = (low, top if high is FULL else high)
+            green_snr = OTHER_SNR
+            plan_lane = "nir"
+            if lane == "green":
+                green_snr = nir_snr
+                if number % 2 == 0:
+                    condition, plan_lane, nir_snr = "nir_off", "green", OTHER_SNR
+                else:
+                    condition, nir_snr = "nir_empty", (NO_RETURN, NO_RETURN)
+            plan = SumPlan(seed=seed + number, water=water,
+                           segments=(Segment(shots, SUM_SEQUENCES[build], SURFACE_BOTTOM_SNR),),
+                           nir_snr=nir_snr, green_snr=green_snr, lane=plan_lane,
+                           lane_headroom=shots, **SURFACE_BOTTOM, **STRETCH, **scene)
+            name = f"set_surface_sum_{lane}_{build}_{number}"
+            jobs.append(Job(name, f"set_surface_sum_{lane}_{build}", plan, condition))
     return jobs
 
 
@@ -166,6 +227,8 @@ def weak_jobs(build, seed, cases, sequences):
 
 JOBS = (surface_jobs("large", "nir", 61100) + surface_jobs("small", "nir", 61200)
         + surface_jobs("large", "green", 61300) + surface_jobs("small", "green", 61400)
+        + sum_jobs("large", "nir", 61500) + sum_jobs("small", "nir", 61600)
+        + sum_jobs("large", "green", 61700) + sum_jobs("small", "green", 61800)
         + bottom_jobs("large", 62100) + bottom_jobs("small", 62200)
         + weak_jobs("large", 63100, cases=10, sequences=3)
         + weak_jobs("small", 63200, cases=3, sequences=10))
