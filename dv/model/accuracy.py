@@ -10,6 +10,9 @@ RECORDS has the format of expect.txt (``DUE RECORD`` per line), as written by
 the testbench with +record_dump=PATH, and TRUTH is the truth.txt of the same
 case. Several cases are measured as one set. The exit status is 0 on PASS, 1
 on FAIL and 2 when an input cannot be read.
+
+Single-shot records and N-shot records (truth flag SUM) are measured apart.
+With bands, every peak SNR band of each kind is a target of its own.
 """
 
 import math
@@ -25,10 +28,13 @@ TARGET_RMS = 0.25
 MIN_SNR_DB = 20.0
 # A shot whose error exceeds this is printed as a miss
 MISS_ERROR = 1.0
-# Peak SNR bands of the printed figures, dB; the last is open
-SNR_BANDS = (20.0, 23.0, 26.0, 30.0, 35.0, 40.0)
+# Peak SNR bands of the figures, dB; the last is open. Single shots reach full
+# scale near 63 dB, and N-shot sums lie 10 log10(N) dB above their shots.
+SNR_BANDS = (20.0, 23.0, 28.0, 34.0, 40.0, 47.0, 54.0, 64.0, 72.0)
 # Truth flags whose records are also shown as a group
 GROUPS = ("CLEAR", "COASTAL", "TURBID", "NIR_OFF", "NIR_EMPTY", "SURF_CLIPPED", "GREEN_CLIPPED")
+# Record kinds: target name prefix and printed label
+KINDS = (("", "single-shot"), ("sum_", "N-shot"))
 
 FLAG_NAMES = records.FLAG_NAMES
 NO_SURFACE = 1 << FLAG_NAMES.index("NO_SURFACE")
@@ -108,6 +114,13 @@ def band_of(snr):
     return f">= {SNR_BANDS[-1]:g} dB"
 
 
+def band_target(snr):
+    for low, high in zip(SNR_BANDS, SNR_BANDS[1:]):
+        if low <= snr < high:
+            return f"rms_{low:g}_{high:g}"
+    return f"rms_{SNR_BANDS[-1]:g}_up"
+
+
 @dataclass
 class Shot:
     source: Source
@@ -119,6 +132,10 @@ class Shot:
     def band(self):
         return band_of(self.truth.snr)
 
+    @property
+    def kind(self):
+        return "sum_" if "SUM" in self.truth.tokens else ""
+
 
 def where(source, item, record):
     text = (f"{source.case} seed {source.seed} SEQ {item.seq}: truth range"
@@ -129,9 +146,11 @@ def where(source, item, record):
     return text
 
 
-def evaluate(sources, out):
-    """Prints the figures of the cases as one set and returns the reasons of a
-    missed target, none when it is met."""
+def evaluate(sources, out, bands=False):
+    """Prints the figures of the cases as one set and returns each target
+    with the reason it is missed, None when it is met. The targets are rms
+    over the single-shot records, sum_rms over the N-shot records and, with
+    bands, one per band and kind (rms_20_23, sum_rms_64_72)."""
     for source in sources:
         unknown = sorted(set(source.records) - set(source.truth))
         if unknown:
@@ -153,9 +172,11 @@ def evaluate(sources, out):
             if record is None:
                 misses.append((counts, True, f"MISS {where(source, item, None)}: no record{note}"))
                 continue
-            if record.count != 1 and counts:
+            summed = "SUM" in item.tokens
+            if counts and (record.count > 1) != summed:
+                needed = "an N-shot" if summed else "a single-shot"
                 wrong_count.append(f"{source.case} SEQ {item.seq}: COUNT {record.count},"
-                                   f" a single-shot record is needed")
+                                   f" {needed} record is needed")
             if record.flags & NO_SURFACE:
                 misses.append((counts, True, f"MISS {where(source, item, record)}: no surface,"
                                f" flags {flag_text(record.flags)}{note}"))
@@ -185,24 +206,38 @@ def evaluate(sources, out):
          f" {sum(len(s.records) for s in sources)} records")
     show("counted", f"{total - excluded} with truth SNR >= {MIN_SNR_DB:g} dB,"
          f" {excluded} excluded below it")
-    reasons = []
-    if shots:
-        show("measured", f"{len(shots)} counted shots with a surface")
-        _, rms = error_figures(show, shots)
-        if rms > TARGET_RMS:
-            reasons.append(f"RMS {rms:.4f} above the target")
-        for band in [band_of(low) for low in SNR_BANDS]:
-            part = [s for s in shots if s.band == band]
-            if part:
-                figures(f"band {band}", part)
+    targets = {}
+
+    def judge(name, part):
+        _, part_rms = moments([s.error for s in part])
+        targets[name] = (f"RMS {part_rms:.4f} above the target over {len(part)} records"
+                         if part_rms > TARGET_RMS else None)
+
+    kinds = [(prefix, label) for prefix, label in KINDS
+             if any(s.kind == prefix for s in shots)] or [KINDS[0]]
+    for prefix, label in kinds:
+        part = [s for s in shots if s.kind == prefix]
+        if not part:
+            targets[f"{prefix}rms"] = "no counted shot has a surface, so no error can be measured"
+            continue
+        if len(kinds) > 1:
+            show("kind", f"{label} records")
+        show("measured", f"{len(part)} counted {label} records with a surface")
+        error_figures(show, part)
+        judge(f"{prefix}rms", part)
+        for low in SNR_BANDS:
+            band = [s for s in part if s.band == band_of(low)]
+            if band:
+                figures(f"band {band_of(low)}", band)
+                if bands:
+                    judge(prefix + band_target(low), band)
         for group in GROUPS:
-            part = [s for s in shots if group in s.truth.tokens]
-            if part and len(part) != len(shots):
-                figures(group.lower(), part)
-    else:
-        reasons.append("no counted shot has a surface, so no error can be measured")
+            group_part = [s for s in part if group in s.truth.tokens]
+            if group_part and len(group_part) != len(part):
+                figures(group.lower(), group_part)
+    reasons = []
     show("target", f"RMS <= {TARGET_RMS} samples at peak SNR >= {MIN_SNR_DB:g} dB"
-         f" (requirements, use case 2), over the set")
+         f" (requirements, use case 2), over the set" + (" and in every band" if bands else ""))
     show("misses", f"{len(misses)} ({sum(c for c, _, _ in misses)} counted)")
     for _, _, text in misses:
         print(f"  {text}", file=out)
@@ -219,13 +254,18 @@ def evaluate(sources, out):
                        f" other lane")
     if wrong_count:
         reasons.append(f"{len(wrong_count)} counted record{plural(len(wrong_count))}"
-                       f" not single-shot")
-    return reasons
+                       f" of the wrong shot count")
+    # A lost surface, a wrong lane or a wrong count fails the set as a whole
+    if reasons:
+        first = f"{kinds[0][0]}rms"
+        targets[first] = "; ".join(([targets[first]] if targets.get(first) else []) + reasons)
+    return targets
 
 
 def main():
     return records.main(__doc__.splitlines()[0], "accuracy", "DUE RECORD", load,
-                        lambda sources: evaluate(sources, sys.stdout))
+                        lambda sources: [f"{name}: {reason}" for name, reason
+                                         in evaluate(sources, sys.stdout).items() if reason])
 
 
 if __name__ == "__main__":

@@ -78,12 +78,14 @@ def measure(measurement, sim_dir):
     try:
         sources = [module.load(case, seed, sim_dir / f"{case}.records", folder / "truth.txt")
                    for case, seed, folder in measurement.cases]
-        results = module.evaluate(sources, sys.stdout)
+        if measurement.kind == "surface":
+            # The seeded sets are drawn band by band, so each band is a target
+            results = module.evaluate(sources, sys.stdout, bands=len(measurement.cases) > 1)
+        else:
+            results = module.evaluate(sources, sys.stdout)
     except module.InputError as error:
         print(f"  error: {error}")
         return [(f"{measurement.name}_input", f"input not usable: {error}")]
-    if measurement.kind == "surface":
-        return [(f"{measurement.name}_rms", "; ".join(results) or None)]
     return [(f"{measurement.name}_{target}", reason) for target, reason in results.items()]
 
 
