@@ -194,6 +194,12 @@
 #define SLR_GREEN_TAIL_DISTANCE_MASK        0x001F0000u
 #define SLR_GREEN_TAIL_DISTANCE_SHIFT       16u
 
+#define SLR_REG_DECAY_MODE                  0x1A0u
+#define SLR_DECAY_MODE_REF_MASK             0x00000001u
+#define SLR_DECAY_MODE_REF_SHIFT            0u
+#define SLR_DECAY_MODE_PHASE_MASK           0x00000002u
+#define SLR_DECAY_MODE_PHASE_SHIFT          1u
+
 /* Tap t from 0 to SLR_COEF_TAPS - 1, signed 12-bit values */
 #define SLR_COEF_TAPS                       24u
 #define SLR_REG_COEF_GREEN(t)               (0x200u + 4u * (unsigned)(t))

@@ -92,6 +92,7 @@ module slr_regs_map
   localparam int unsigned WORD_DECAY_STEP = 'h194 >> 2;
   localparam int unsigned WORD_GROUP_INDEX = 'h198 >> 2;
   localparam int unsigned WORD_GREEN_TAIL = 'h19C >> 2;
+  localparam int unsigned WORD_DECAY_MODE = 'h1A0 >> 2;
   localparam int unsigned WORD_COEF_GREEN = 'h200 >> 2;
   localparam int unsigned WORD_COEF_NIR = 'h280 >> 2;
   localparam int unsigned WORD_COUNTERS = 'h300 >> 2;
@@ -115,6 +116,10 @@ module slr_regs_map
   localparam int unsigned CTRL_ENABLE = 0;
   localparam int unsigned CTRL_COMMIT = 1;
   localparam int unsigned CTRL_CLEAR_COUNTERS = 2;
+
+  // DECAY_MODE bits
+  localparam int unsigned DECAY_MODE_REF = 0;
+  localparam int unsigned DECAY_MODE_PHASE = 1;
 
   typedef enum logic [5:0] {
     REG_NONE,
@@ -150,6 +155,7 @@ module slr_regs_map
     REG_DECAY_STEP,
     REG_GROUP_INDEX,
     REG_GREEN_TAIL,
+    REG_DECAY_MODE,
     REG_COEF_GREEN,
     REG_COEF_NIR,
     REG_COUNTER
@@ -215,6 +221,7 @@ module slr_regs_map
         WORD_DECAY_STEP:    sel.id = REG_DECAY_STEP;
         WORD_GROUP_INDEX:   sel.id = REG_GROUP_INDEX;
         WORD_GREEN_TAIL:    sel.id = REG_GREEN_TAIL;
+        WORD_DECAY_MODE:    sel.id = REG_DECAY_MODE;
         default:            sel.id = REG_NONE;
       endcase
     end
@@ -543,6 +550,14 @@ module slr_regs_map
                 sw_proc_q.tail_distance & write_keep[16+:TAIL_DISTANCE_W] |
                 write_bits[16+:TAIL_DISTANCE_W];
           end
+          REG_DECAY_MODE: begin
+            sw_proc_q.decay_mode.ref_level <=
+                sw_proc_q.decay_mode.ref_level & write_keep[DECAY_MODE_REF] |
+                write_bits[DECAY_MODE_REF];
+            sw_proc_q.decay_mode.phase <=
+                sw_proc_q.decay_mode.phase & write_keep[DECAY_MODE_PHASE] |
+                write_bits[DECAY_MODE_PHASE];
+          end
           REG_COEF_GREEN: begin
             for (int tap = 0; tap < TAPS; tap++) begin
               if (write_sel.select == SELECT_W'(tap)) begin
@@ -692,6 +707,10 @@ module slr_regs_map
       REG_GREEN_TAIL: begin
         map_axil_read_data[TAIL_WEIGHT_W-1:0]  = sw_proc_q.tail_weight;
         map_axil_read_data[16+:TAIL_DISTANCE_W] = sw_proc_q.tail_distance;
+      end
+      REG_DECAY_MODE: begin
+        map_axil_read_data[DECAY_MODE_REF]   = sw_proc_q.decay_mode.ref_level;
+        map_axil_read_data[DECAY_MODE_PHASE] = sw_proc_q.decay_mode.phase;
       end
       REG_COEF_GREEN:    map_axil_read_data[COEF_W-1:0] = coef_read[LANE_GREEN];
       REG_COEF_NIR:      map_axil_read_data[COEF_W-1:0] = coef_read[LANE_NIR];
