@@ -262,7 +262,7 @@ module slr_regs_map
     value.bot_width_min = WIDTH_W'(1);
     value.bot_width_max = WIDTH_W'(63);
     value.shallow_limit = 8'd3;
-    value.group_index   = INDEX_W'(5_620_480);
+    value.group_index   = INDEX_W'(5_620_367);  // 1.34 in Q2.22
     value.tail_weight   = TAIL_WEIGHT_W'(80);
     value.tail_distance = TAIL_DISTANCE_W'(8);
     value.track_step    = DELAY_W'(64);
