@@ -81,6 +81,8 @@ module slr_regs_chk
   localparam int unsigned SLOT_AGE_W = $clog2(SLOT_EDGES + 1);
 
   localparam int unsigned TABLE_BIT = AXIL_ADDR_W - 1;
+  localparam int unsigned DECAY_BIT = AXIL_ADDR_W - 2;
+  localparam int unsigned WORD_LSB = 2;
   localparam int unsigned TABLES = 2;
 
   // --------------------------------------------------------------------------
@@ -95,6 +97,8 @@ module slr_regs_chk
   logic ar_open_q;
   logic write_table_q;
   logic read_table_q;
+  logic read_decay_q;
+  logic [TABLE_ADDR_W-1:0] read_word_q;
   logic write_table;
   logic read_table;
   logic slot_open_q;
@@ -117,6 +121,8 @@ module slr_regs_chk
       ar_open_q     <= 1'b0;
       write_table_q <= 1'b0;
       read_table_q  <= 1'b0;
+      read_decay_q  <= 1'b0;
+      read_word_q   <= '0;
       slot_open_q   <= 1'b0;
       result_seen_q <= 1'b0;
       bottom_seen_q <= 1'b0;
@@ -138,6 +144,8 @@ module slr_regs_chk
       if (ar_take) begin
         ar_open_q    <= 1'b1;
         read_table_q <= read_table;
+        read_decay_q <= s_axil_araddr[DECAY_BIT];
+        read_word_q  <= s_axil_araddr[WORD_LSB+:TABLE_ADDR_W];
       end else if (s_axil_rvalid && s_axil_rready) begin
         ar_open_q <= 1'b0;
       end
@@ -321,6 +329,63 @@ module slr_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       !(regs_gain_table_req.req && regs_bottom_table_req.req))
   else $error("slr_regs: both tables requested at once");
+
+  // --------------------------------------------------------------------------
+  // Table reads and bank swaps
+  // --------------------------------------------------------------------------
+
+  // A read may meet a bank swap, but the word that it returns must come from
+  // an access during which the bank of its table held one value, from the
+  // first cycle of its request to its acknowledge
+  logic [TABLES-1:0] table_bank;
+  logic [TABLES-1:0] table_bank_q;
+  logic [TABLES-1:0] table_req_q;
+  logic [TABLES-1:0] table_issue;
+  logic [TABLES-1:0] table_moved;
+  logic [TABLES-1:0] table_moved_q;
+  logic [TABLES-1:0] table_read_clean;
+  logic [TABLES-1:0] table_read_moved;
+  logic              read_clean;
+
+  assign table_bank = {regs_bottom_table_bank, regs_gain_table_bank};
+
+  for (genvar table_index = 0; table_index < TABLES; table_index++) begin : g_table_swap
+    assign table_issue[table_index] = table_req[table_index].req && !table_req_q[table_index];
+    assign table_moved[table_index] = !table_issue[table_index] &&
+        (table_moved_q[table_index] || table_bank[table_index] != table_bank_q[table_index]);
+    assign table_read_clean[table_index] = table_ack[table_index] &&
+        !table_req[table_index].we && !table_moved[table_index] &&
+        table_req[table_index].addr == read_word_q;
+    assign table_read_moved[table_index] = table_ack[table_index] &&
+        !table_req[table_index].we && table_moved[table_index];
+  end
+
+  assign read_clean = table_read_clean[read_decay_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_bank_q  <= '0;
+      table_req_q   <= '0;
+      table_moved_q <= '0;
+    end else begin
+      table_bank_q <= table_bank;
+      for (int table_index = 0; table_index < TABLES; table_index++) begin
+        table_req_q[table_index]   <= table_req[table_index].req;
+        table_moved_q[table_index] <= table_req[table_index].req && table_moved[table_index];
+      end
+    end
+  end
+
+  a_table_read_after_swap :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      s_axil_rvalid
+  ) && read_table_q |-> $past(
+      read_clean
+  ))
+  else $error("slr_regs: table read answered with a word read across a bank swap");
+
+  c_table_read_meets_swap :
+  cover property (@(posedge clk) disable iff (!rst_n) read_table_q && (|table_read_moved));
 
   // --------------------------------------------------------------------------
   // Record slot and output queue

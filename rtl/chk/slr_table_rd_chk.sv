@@ -99,13 +99,16 @@ module slr_table_rd_chk #(
     $error("slr_table_rd: bank_active changed during a stream");
   end
 
-  a_bank_stable_sw :
-  assert property (@(posedge clk) disable iff (!rst_n) sw_pending_q && !sw_ack |-> $stable(
+  // A read may meet a swap and return a word of the wrong bank, because the
+  // register port drops that word and issues the read again. A write must
+  // never meet one, because its merged word would land in the active bank.
+  a_bank_stable_sw_write :
+  assert property (@(posedge clk) disable iff (!rst_n) sw_pending_q && sw_we && !sw_ack |-> $stable(
       bank_active
   ))
   else begin
     failures++;
-    $error("slr_table_rd: bank_active changed during a software access");
+    $error("slr_table_rd: bank_active changed during a software write");
   end
 
   // ----------------------------------------------------------------------------
