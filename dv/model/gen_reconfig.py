@@ -1622,6 +1622,196 @@ def case_random(build, name, seed):
 
 
 # ------------------------------------------------------------------------------
+# table_swap_read: table reads meeting commit step 2 (sections 8.5 and 8.6)
+# ------------------------------------------------------------------------------
+# AR handshake of each read relative to the first bus cycle G of the marked gate
+SWAP_READ_OFFSETS = (-1, -3, -2, 0, 1, 2)
+
+
+def table_word(table, word):
+    return int(table[2 * word]) | int(table[2 * word + 1]) << 16
+
+
+def case_table_swap_read(build, name, seed):
+    large = build == "large"
+    scn = Traffic(name, build, 40000, seed)
+    gate = scn.figures.gate
+    period = 900 if large else 600
+    base = profile(build)
+    entries = entries_for(base, build)
+    decay_entries = decay_entries_for(base, build)
+    gains = [gain_table(seed, 4096, 12288), gain_table(seed + 1, 3000, 9000)]
+    envelope = decay_table(base, build)
+    decays = [envelope, np.minimum(0xFFFF, envelope * 115 // 100)]
+
+    # Both banks of both tables written: bank 1 then bank 0, each committed
+    # while disabled and idle, so that every read below has a known word
+    scn.read(regs.ID)
+    scn.read(regs.STATUS)
+    for gain, decay in zip(gains, decays):
+        scn.load_gain(gain, entries)
+        load_decay(scn, decay, decay_entries)
+        if gain is gains[0]:
+            scn.settings(base)
+        scn.write(regs.CTRL, COMMIT, resp=OKAY)
+        scn.skip(IDLE_COMMIT_WAIT)
+        scn.read(regs.STATUS)
+    scn.write(regs.CTRL, ENABLE, resp=OKAY)
+    banks = {"gain": [gains[1].copy(), gains[0].copy()],
+             "decay": [decays[1].copy(), decays[0].copy()]}
+    surfaces = Surfaces(scn.rng, gate)
+    plans = []
+    clock = {"next": scn.next_op + 40}
+
+    # One marked shot per window and offset: a word written into the inactive
+    # bank sets the swap-pending bit, COMMIT waits for the next trigger (k = 0
+    # with N = 1) and the word is read around that shot's step 2
+    cases = [(window, offset) for window in ("gain", "decay") for offset in SWAP_READ_OFFSETS]
+    for index, (window, offset) in enumerate(cases):
+        base_address = regs.GAIN_TABLE if window == "gain" else regs.DECAY_TABLE
+        used = ((entries if window == "gain" else decay_entries) + 1) // 2
+        word = (3 + 7 * index) % used
+        active, inactive = banks[window]
+        before = table_word(inactive, word)
+        after = table_word(active, word)
+        written = ((inactive[2 * word] + 37 + index) & 0xFFFF
+                   | ((inactive[2 * word + 1] + 53 + index) & 0xFFFF) << 16)
+        require(written not in (before, after), f"{window} word {word}: values must differ")
+        scn.next_op = max(scn.next_op, clock["next"] - 120)
+        write = scn.write(base_address + 4 * word, written, resp=OKAY)
+        result = scn.placement()
+        status = quiet_read(scn, result, regs.STATUS)
+        commit = scn.write(regs.CTRL, ENABLE | COMMIT, resp=OKAY)
+        trigger = max(clock["next"], scn.next_op + 8)
+        scn.trigger(trigger, surfaces.wave(index))
+        clock["next"] = trigger + period
+        shot = next(s for s in scn.placement().shots if s.trigger == trigger)
+        first = shot.first // 4
+        early = scn.read(base_address + 4 * word, at=first - 40)
+        late = scn.read(base_address + 4 * word, at=first + offset)
+        plans.append(dict(window=window, offset=offset, word=word, write=write, status=status,
+                          commit=commit, trigger=trigger, first=first, early=early, late=late,
+                          written=written, after=after))
+        # The swap makes the written bank active
+        inactive[2 * word] = written & 0xFFFF
+        inactive[2 * word + 1] = written >> 16
+        banks[window] = [inactive, active]
+        scn.next_op = max(scn.next_op, first + offset + 40)
+
+    result = scn.placement()
+    scn.next_op = max(scn.next_op, max(s.slot for s in result.shots) + 40)
+    scn.read(regs.STATUS)
+
+    def checks(result):
+        by_trigger = {s.trigger: s for s in result.shots}
+        ops = {id(op): op for op in result.ops}
+        step2 = result.events["step2"]
+        swaps = result.events["swap"]
+        bit = {"gain": regs.STATUS_GAIN_PENDING, "decay": regs.STATUS_DECAY_PENDING}
+        for plan in plans:
+            label = f"{plan['window']} read at G{plan['offset']:+d}"
+            shot = by_trigger[plan["trigger"]]
+            require(shot.marked and shot.k == 0, f"{label}: marked shot")
+            require(plan["commit"].cycle + 1 <= shot.trigger, f"{label}: COMMIT before step 1")
+            require(plan["first"] in step2 and plan["first"] in swaps, f"{label}: swap at G")
+            status = ops[id(plan["status"])]
+            require(status.expect & bit[plan["window"]], f"{label}: swap pending")
+            early = ops[id(plan["early"])]
+            require(early.resp == OKAY and early.mask == 0xFFFFFFFF
+                    and early.expect == plan["written"], f"{label}: written word before the swap")
+            late = ops[id(plan["late"])]
+            require(late.cycle == plan["first"] + plan["offset"], f"{label}: AR cycle")
+            require(late.resp == OKAY and late.mask == 0xFFFFFFFF, f"{label}: answered in full")
+            if plan["offset"] >= -1:
+                require(late.expect == plan["after"], f"{label}: new inactive bank")
+            else:
+                require(late.expect in (plan["after"], plan["written"]), f"{label}: word")
+        sequences_one_generation(result)
+    return complete(scn, checks)
+
+
+# ------------------------------------------------------------------------------
+# reconfig_defaults: settings after each reset, DECAY_MODE strobes and commit
+# ------------------------------------------------------------------------------
+def read_settings(scn):
+    for address in sorted(regs.setting_table(scn.figures)):
+        scn.read(address, resp=OKAY)
+
+
+def case_reconfig_defaults(build, name, seed):
+    large = build == "large"
+    scn = Traffic(name, build, 40000, seed)
+    gate = scn.figures.gate
+    period = 900 if large else 600
+    decay_mode = regs.DECAY_MODE
+
+    # Every setting after the initial reset
+    scn.read(regs.ID)
+    scn.read(regs.STATUS)
+    read_settings(scn)
+    after_initial = scn.next_op
+
+    # Byte strobes on DECAY_MODE and GROUP_INDEX
+    strobes = [(decay_mode, 0x3, 0x2), (decay_mode, 0xFFFFFFFF, 0x1), (decay_mode, 0x0, 0xE),
+               (decay_mode, 0x2, 0xF), (regs.GROUP_INDEX, 0x00A5A5A5, 0x2),
+               (regs.GROUP_INDEX, 0xFF5A0000, 0xC), (regs.GROUP_INDEX, 0x12, 0x1)]
+    for address, data, strobe in strobes:
+        scn.write(address, data, strobe=strobe, resp=OKAY)
+        scn.read(address)
+
+    # DECAY_MODE committed with the rest of the settings, on returns with a
+    # bottom under volume backscatter
+    base = profile(build, {decay_mode: 3, regs.GROUP_INDEX: 5_600_000})
+    start = setup(scn, base, gain_table(seed))
+    triggers = []
+    for index in range(6):
+        at = start + index * period
+        scn.scene(at, float(scn.rng.uniform(100, gate / 2)), 700.0, 500.0 if index % 2 else 0.0,
+                  volume=150.0, decay=40.0, depth=float(scn.rng.uniform(60, 140)), bottom=250.0)
+        triggers.append(at)
+    scn.read(decay_mode, at=start + 20)
+
+    # Reset after the records, then every setting again
+    result = scn.placement()
+    reset_at = max(s.slot for s in result.shots) + 60
+    scn.reset(reset_at, 5)
+    resumed = reset_at + 5 + 2
+    scn.next_op = resumed
+    scn.read(regs.STATUS)
+    read_settings(scn)
+    scn.resize(scn.next_op + 200)
+
+    def checks(result):
+        table = regs.setting_table(scn.figures)
+        reads = [op for op in result.ops if op.kind == "R" and op.address in table]
+        for op in reads:
+            if op.cycle < after_initial or op.cycle >= resumed:
+                default = table[op.address][2]
+                require(op.resp == OKAY and op.expect == default,
+                        f"{table[op.address][0]} at {op.cycle}: default {default}")
+        require(sum(op.cycle >= resumed for op in reads) == len(table), "reads after the reset")
+        values = [op.expect for op in reads if after_initial <= op.cycle < resumed]
+        require(values[:len(strobes)] == [0, 0x3, 0x3, 0x2,
+                                          (table[regs.GROUP_INDEX][2] & ~0xFF00) | 0xA500,
+                                          (table[regs.GROUP_INDEX][2] & ~0xFF00 | 0xA500)
+                                          & ~0xFF0000 | 0x5A0000, 0x5AA512],
+                f"strobed reads {[hex(v) for v in values]}")
+        shots = [s for s in result.shots if s.trigger in triggers]
+        require(len(shots) == len(triggers), "one shot per trigger")
+        require(all(s.active[decay_mode] == 3 for s in shots), "DECAY_MODE active")
+        # The records must tell DECAY_MODE from its reset value
+        gain, decay = gain_table(seed), decay_table(base, build)
+        sensitive = 0
+        for shot in shots:
+            copy = dict(shot.active.copy)
+            plain = dict(copy)
+            plain[decay_mode] = 0
+            sensitive += bottom_key(shot, copy, gain, decay) != bottom_key(shot, plain, gain, decay)
+        require(sensitive, "no record depends on DECAY_MODE")
+    return complete(scn, checks)
+
+
+# ------------------------------------------------------------------------------
 # Main
 # ------------------------------------------------------------------------------
 CASE_TABLE = {
@@ -1631,6 +1821,8 @@ CASE_TABLE = {
     "table_keep": case_table_keep,
     "invalid": case_invalid,
     "skew": case_skew,
+    "table_swap_read": case_table_swap_read,
+    "reconfig_defaults": case_reconfig_defaults,
 }
 RANDOM_SEEDS = (1, 2, 3)
 
