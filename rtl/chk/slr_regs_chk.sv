@@ -85,6 +85,11 @@ module slr_regs_chk
   localparam int unsigned WORD_LSB = 2;
   localparam int unsigned TABLES = 2;
 
+  // A swap in cycle X orders after it every table read with its AR handshake
+  // in X - 3 or later, so a read sees the bank of the fourth cycle after AR
+  localparam int unsigned READ_ORDER_AGE = 4;
+  localparam int unsigned READ_AGE_W = 3;
+
   // --------------------------------------------------------------------------
   // Checker state
   // --------------------------------------------------------------------------
@@ -337,15 +342,21 @@ module slr_regs_chk
   // A read may meet a bank swap, but the word that it returns must come from
   // an access during which the bank of its table held one value, from the
   // first cycle of its request to its acknowledge
-  logic [TABLES-1:0] table_bank;
-  logic [TABLES-1:0] table_bank_q;
-  logic [TABLES-1:0] table_req_q;
-  logic [TABLES-1:0] table_issue;
-  logic [TABLES-1:0] table_moved;
-  logic [TABLES-1:0] table_moved_q;
-  logic [TABLES-1:0] table_read_clean;
-  logic [TABLES-1:0] table_read_moved;
-  logic              read_clean;
+  logic [    TABLES-1:0] table_bank;
+  logic [    TABLES-1:0] table_bank_q;
+  logic [    TABLES-1:0] table_req_q;
+  logic [    TABLES-1:0] table_issue;
+  logic [    TABLES-1:0] table_moved;
+  logic [    TABLES-1:0] table_moved_q;
+  logic [    TABLES-1:0] table_read_clean;
+  logic [    TABLES-1:0] table_read_moved;
+  logic [    TABLES-1:0] table_issue_bank;
+  logic [    TABLES-1:0] table_issue_bank_q;
+  logic                  read_clean;
+  logic [READ_AGE_W-1:0] read_age_q;
+  logic                  read_order_bank;
+  logic                  read_order_bank_q;
+  logic                  read_in_order;
 
   assign table_bank = {regs_bottom_table_bank, regs_gain_table_bank};
 
@@ -358,17 +369,36 @@ module slr_regs_chk
         table_req[table_index].addr == read_word_q;
     assign table_read_moved[table_index] = table_ack[table_index] &&
         !table_req[table_index].we && table_moved[table_index];
+    assign table_issue_bank[table_index] = table_issue[table_index] ?
+        table_bank[table_index] : table_issue_bank_q[table_index];
   end
 
   assign read_clean = table_read_clean[read_decay_q];
 
+  // The word must come from the bank that is inactive in the ordering cycle,
+  // which is no earlier than the acknowledge
+  assign read_order_bank = (read_age_q == READ_AGE_W'(READ_ORDER_AGE)) ?
+      table_bank[read_decay_q] : read_order_bank_q;
+  assign read_in_order = read_age_q >= READ_AGE_W'(READ_ORDER_AGE) &&
+      table_issue_bank[read_decay_q] == read_order_bank;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      table_bank_q  <= '0;
-      table_req_q   <= '0;
-      table_moved_q <= '0;
+      table_bank_q       <= '0;
+      table_req_q        <= '0;
+      table_moved_q      <= '0;
+      table_issue_bank_q <= '0;
+      read_age_q         <= '0;
+      read_order_bank_q  <= 1'b0;
     end else begin
-      table_bank_q <= table_bank;
+      table_bank_q       <= table_bank;
+      table_issue_bank_q <= table_issue_bank;
+      read_order_bank_q  <= read_order_bank;
+      if (ar_take) begin
+        read_age_q <= READ_AGE_W'(1);
+      end else if (read_age_q != '0 && read_age_q != '1) begin
+        read_age_q <= read_age_q + 1'b1;
+      end
       for (int table_index = 0; table_index < TABLES; table_index++) begin
         table_req_q[table_index]   <= table_req[table_index].req;
         table_moved_q[table_index] <= table_req[table_index].req && table_moved[table_index];
@@ -383,6 +413,14 @@ module slr_regs_chk
       read_clean
   ))
   else $error("slr_regs: table read answered with a word read across a bank swap");
+
+  a_table_read_order :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      s_axil_rvalid
+  ) && read_table_q |-> $past(
+      read_in_order
+  ))
+  else $error("slr_regs: table read answered from the bank on the wrong side of a swap");
 
   c_table_read_meets_swap :
   cover property (@(posedge clk) disable iff (!rst_n) read_table_q && (|table_read_moved));
