@@ -56,6 +56,12 @@ OVERRUN_LEAD = 8
 LOST_LIMIT = 15
 NAV_FLUSH_MARGIN = 4
 
+# The register port sees commit step 2 in cycle X = G + STEP2_LAG, G the first
+# bus cycle of the marked gate (section 8.4). A table-window read with its AR
+# handshake in X - TABLE_READ_LEAD or later is ordered after the swap (8.6).
+STEP2_LAG = 1
+TABLE_READ_LEAD = 3
+
 FLAG_NAMES = [
     "NO_SURFACE", "SURF_NIR", "SURF_CLIPPED", "SURF_EDGE", "NO_BOTTOM",
     "BOT_EDGE", "SHALLOW", "T0_MISSING", "DEFERRED", "TRIG_SKEW",
@@ -255,10 +261,11 @@ class TableBanks:
         self.bank = 0
         self.pending = False
 
-    def read(self, word):
-        """Data and compare mask of a word of the inactive bank, unwritten
-        entries masked."""
-        bank = self.bank ^ 1
+    def read(self, word, bank=None):
+        """Data and compare mask of a word of the inactive bank, or of the
+        bank given, unwritten entries masked."""
+        if bank is None:
+            bank = self.bank ^ 1
         entries = self.entries[bank, 2 * word:2 * word + 2]
         known = self.known[bank, 2 * word:2 * word + 2]
         data = int(entries[0]) | int(entries[1]) << 16
@@ -347,6 +354,8 @@ class Model:
         self.commit_pending = False
         self.commit_busy = False
         self.commit_error = False
+        self.busy_through = None
+        self.table_reads = []
         for table in self.tables.values():
             table.clear()
         self.nav = ranging.NavMatcher()
@@ -815,18 +824,41 @@ class Model:
         self.commit_pending = False
         self.events["step1"].append(cycle)
 
-    def step2(self, cycle):
+    def step2(self, cycle, gated=True):
+        """Step 2 at the marked gate's first bus cycle G, where the model
+        processes the marked shot. The register port sees it in cycle X = G +
+        STEP2_LAG: COMMIT_BUSY holds through X, and table reads taken from X -
+        TABLE_READ_LEAD on return the new inactive bank."""
         self.active = dict(self.staged)
         self.active_generation = self.generation
-        for table in self.tables.values():
+        seen = cycle + STEP2_LAG if gated else cycle
+        for kind, table in self.tables.items():
             if table.swap():
                 self.events["swap"].append(cycle)
+                if gated:
+                    self.order_table_reads(kind, seen)
+        self.table_reads = [read for read in self.table_reads
+                            if read[0] >= seen - TABLE_READ_LEAD]
         self.commit_busy = False
+        if gated:
+            self.busy_through = seen
         self.events["step2"].append(cycle)
+
+    def order_table_reads(self, kind, seen):
+        """Reads already taken in or after X - TABLE_READ_LEAD are served
+        after the swap, from the words held in their AR cycle."""
+        table = self.tables[kind]
+        for taken, read_kind, op, words in self.table_reads:
+            if read_kind == kind and taken >= seen - TABLE_READ_LEAD:
+                op.expect, op.mask = words[table.bank ^ 1]
+
+    def busy(self, cycle):
+        """COMMIT_BUSY in cycle: from the cycle after the COMMIT write to X."""
+        return self.commit_busy or (self.busy_through is not None and cycle <= self.busy_through)
 
     def idle_commit(self, cycle):
         self.step1(cycle)
-        self.step2(cycle)
+        self.step2(cycle, gated=False)
         self.events["idle_commit"].append(cycle)
 
     # --------------------------------------------------------------------------
@@ -847,11 +879,11 @@ class Model:
                 if start - 4 <= op.cycle < start + length + 2:
                     raise ModelError(f"register operation at {op.cycle} meets reset at {start}")
 
-    def status_word(self):
+    def status_word(self, cycle):
         idle = not self.in_flight_now
         if readings.IDLE_NEEDS_DISABLED:
             idle = idle and not self.enable
-        return (int(self.commit_busy) * regs.STATUS_BUSY
+        return (int(self.busy(cycle)) * regs.STATUS_BUSY
                 | int(self.commit_error) * regs.STATUS_ERR
                 | int(idle) * regs.STATUS_IDLE
                 | self.tables["gain"].bank << 4
@@ -873,7 +905,7 @@ class Model:
                 data = int(self.enable)
             elif kind == "status":
                 self.in_flight_now = self.in_flight(cycle)
-                data = self.status_word()
+                data = self.status_word(cycle)
             elif kind == "seq":
                 data = self.seq
             elif kind == "setting":
@@ -881,7 +913,12 @@ class Model:
             elif kind == "counter":
                 data = self.counters[detail]
             elif kind == "gain" or (kind == "decay" and self.range_unit):
-                data, mask = self.tables[kind].read(detail)
+                table = self.tables[kind]
+                data, mask = table.read(detail)
+                words = [table.read(detail, bank) for bank in (0, 1)]
+                self.table_reads = [read for read in self.table_reads
+                                    if read[0] >= cycle - TABLE_READ_LEAD]
+                self.table_reads.append((cycle, kind, op, words))
             elif kind == "decay":
                 resp = regs.SLVERR
                 mask = full if readings.DECAY_READ_DATA_CHECKED else 0
@@ -911,7 +948,7 @@ class Model:
                 self.software[a] = (self.software[a] & ~l | d & l) & m
             self.schedule(cycle + 1, write_setting)
         elif kind == "gain" or (kind == "decay" and self.range_unit):
-            if op.strobe != 0xF or self.commit_busy:
+            if op.strobe != 0xF or self.busy(cycle):
                 op.resp = regs.SLVERR
                 return
             op.resp = regs.OKAY
@@ -934,7 +971,8 @@ class Model:
             self.counters = [0] * len(regs.COUNTERS)
         if data & regs.CTRL_COMMIT:
             self.events["commit"].append(cycle)
-            if self.commit_busy:
+            # Busy is taken in the cycle of the write, before its effect
+            if self.busy(cycle - 1):
                 self.commit_error = True
             else:
                 self.commit_busy = True
@@ -993,7 +1031,9 @@ class Model:
                 if near(events["step1"], x) or in_windows(x):
                     self.warn(x, f"{where} meets commit step 1")
             if kind == "gain" or (kind == "decay" and self.range_unit):
-                if near(events["step2"], x, margin, margin + 8) or in_windows(x):
+                # Table reads are ordered against a gated step 2 (section 8.6)
+                gated = [c for c in events["step2"] if c not in events["idle_commit"]]
+                if (op.kind == "W" and near(gated, x, margin, margin + 8)) or in_windows(x):
                     self.warn(x, f"{where} meets commit step 2")
 
 
