@@ -1632,6 +1632,11 @@ def table_word(table, word):
     return int(table[2 * word]) | int(table[2 * word + 1]) << 16
 
 
+def distinct_word(active, inactive, word):
+    halves = [int(bank[2 * word + half]) for bank in (active, inactive) for half in (0, 1)]
+    return all(halves) and table_word(active, word) != table_word(inactive, word)
+
+
 def case_table_swap_read(build, name, seed):
     large = build == "large"
     scn = Traffic(name, build, 40000, seed)
@@ -1670,8 +1675,12 @@ def case_table_swap_read(build, name, seed):
     for index, (window, offset) in enumerate(cases):
         base_address = regs.GAIN_TABLE if window == "gain" else regs.DECAY_TABLE
         used = ((entries if window == "gain" else decay_entries) + 1) // 2
-        word = (3 + 7 * index) % used
         active, inactive = banks[window]
+        # A word whose two banks differ and hold no zero half, so that a read
+        # of the wrong bank or of nothing cannot pass
+        word = (3 + 7 * index) % used
+        while not distinct_word(active, inactive, word):
+            word = (word + 1) % used
         before = table_word(inactive, word)
         after = table_word(active, word)
         written = ((inactive[2 * word] + 37 + index) & 0xFFFF
@@ -1722,10 +1731,11 @@ def case_table_swap_read(build, name, seed):
             late = ops[id(plan["late"])]
             require(late.cycle == plan["first"] + plan["offset"], f"{label}: AR cycle")
             require(late.resp == OKAY and late.mask == 0xFFFFFFFF, f"{label}: answered in full")
-            if plan["offset"] >= -1:
+            # Step 2 is in X = G + 1, and reads from X - 3 on follow the swap
+            if late.cycle >= plan["first"] + 1 - 3:
                 require(late.expect == plan["after"], f"{label}: new inactive bank")
             else:
-                require(late.expect in (plan["after"], plan["written"]), f"{label}: word")
+                require(late.expect == plan["written"], f"{label}: old inactive bank")
         sequences_one_generation(result)
     return complete(scn, checks)
 
