@@ -36,7 +36,10 @@ SURFACE_CASES = ["accuracy_large", "accuracy_small", "dr7_symmetric_large",
 BOTTOM_CASES = ["bottom_accuracy_large", "bottom_accuracy_small", "bottom_weak_n64_large",
                 "bottom_weak_n16_small", "bottom_clipped_large", "bottom_clipped_small",
                 "bottom_shallow_large", "bottom_shallow_small", "bottom_gate_end_large",
-                "bottom_gate_end_small", "bottom_backscatter_large", "bottom_backscatter_small"]
+                "bottom_gate_end_small", "bottom_backscatter_large", "bottom_backscatter_small",
+                "bottom_clipped_ref_large", "bottom_clipped_ref_small", "bottom_merged_large",
+                "bottom_merged_small", "bottom_empty_long_large", "bottom_empty_long_small",
+                "bottom_empty_strong_large", "bottom_empty_strong_small"]
 
 
 @dataclass

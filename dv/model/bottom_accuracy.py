@@ -40,8 +40,16 @@ MIN_SNR_DB = 20.0
 # Requirements, use case 4: a bottom too weak for single shots is detected in
 # at least 90% of the N-shot records
 WEAK_TARGET = 0.90
-# Requirements, corner cases: water under 1.5 m carries SHALLOW
+# Requirements, corner cases: water under 1.5 m carries SHALLOW, and a record
+# without a bottom never does
 SHALLOW_TARGET = 1.0
+SHALLOW_DEPTH = 1.5
+
+# Water depth of a truth line from its water path: 2 x 1.34 x 1.536 GS/s over
+# the speed of light, at the group index of the waveforms
+SAMPLES_PER_METRE = 2.0 * 1.34 * 1.536e9 / 299_792_458.0
+# Depth bands of the SHALLOW rate, metres
+SHALLOW_BANDS = ((0.0, 0.15), (0.15, 0.35), (0.35, 0.75), (0.75, SHALLOW_DEPTH))
 
 # A reported bottom within this many samples of the truth detects it
 DETECT_WINDOW = 3.0
@@ -54,7 +62,9 @@ SCALE = 256.0
 FLAG_NAMES = records.FLAG_NAMES
 FLAG = {name: 1 << bit for bit, name in enumerate(FLAG_NAMES)}
 TOKENS = {"SURF_CLIPPED", "NO_BOTTOM", "SHALLOW", "GATE_END", "BEYOND_GATE", "SUM", "WEAK",
-          "CLEAR", "COASTAL", "TURBID", "NIR_OFF", "NIR_EMPTY", "GREEN_CLIPPED"}
+          "CLEAR", "COASTAL", "TURBID", "VOLUME", "NIR_OFF", "NIR_EMPTY", "GREEN_CLIPPED"}
+# Truth flags of bottoms that the record must flag, so that none enters the RMS
+FLAGGED = {"SHALLOW"}
 # Truth flags whose records are also shown as a group
 GROUPS = ("CLEAR", "COASTAL", "TURBID", "SURF_CLIPPED", "GREEN_CLIPPED", "SHALLOW",
           "GATE_END")
@@ -118,6 +128,16 @@ class Truth:
     @property
     def sum(self):
         return "SUM" in self.tokens
+
+    @property
+    def water_path(self):
+        return None if self.bot_range is None else self.bot_range - self.surf_range
+
+    @property
+    def depth(self):
+        """Water depth in metres, None without a bottom."""
+        path = self.water_path
+        return None if path is None else path / SAMPLES_PER_METRE
 
     @property
     def weak(self):
@@ -238,6 +258,13 @@ def judge(source, truth, record):
     return outcome
 
 
+def path_found(outcome):
+    """The record's WATER_PATH lies within DETECT_WINDOW of the truth."""
+    if not outcome.record.has_bottom or outcome.truth.water_path is None:
+        return False
+    return abs(outcome.record.water_path - outcome.truth.water_path) <= DETECT_WINDOW
+
+
 def check_kind(source, truth, record):
     """An N-shot truth line needs the FINAL record of a sum, a single one a single shot."""
     if truth.sum:
@@ -293,6 +320,9 @@ def evaluate(sources, out):
              f" target >= {100 * target:g}% ({source})")
         results[name] = (None if rate >= target
                          else f"{label} {100 * rate:.1f}% below {100 * target:g}%")
+        by_path = sum(o.by_flag or path_found(o) for o in group)
+        show("  by water path", f"{percent(by_path, len(group))} with WATER_PATH within"
+             f" {DETECT_WINDOW:g} samples of the truth or by their flag (not a target)")
         for token in GROUPS:
             part = [o for o in group if token in o.truth.tokens]
             if part and len(part) != len(group):
@@ -322,24 +352,34 @@ def evaluate(sources, out):
          f" SHALLOW that fits no bottom and report no bottom near the truth (not a target)")
 
     # Shallow water
+    def marked(group):
+        return sum(bool(o.record.flags & FLAG["SHALLOW"]) for o in group)
+
     shallow = [o for o in outcomes if "SHALLOW" in o.truth.tokens and o.truth.counted]
     if shallow:
-        flagged = [o for o in shallow if o.record.flags & FLAG["SHALLOW"]]
-        show("SHALLOW", f"{percent(len(flagged), len(shallow))} of bottoms under 1.5 m"
+        flagged = marked(shallow)
+        show("SHALLOW", f"{percent(flagged, len(shallow))} of bottoms under 1.5 m"
              f" at >= {MIN_SNR_DB:g} dB, target {100 * SHALLOW_TARGET:g}% (corner cases)")
-        results["shallow"] = (None if len(flagged) >= SHALLOW_TARGET * len(shallow)
-                              else f"{len(shallow) - len(flagged)} records under 1.5 m"
+        results["shallow"] = (None if flagged >= SHALLOW_TARGET * len(shallow)
+                              else f"{len(shallow) - flagged} records under 1.5 m"
                                    f" without SHALLOW")
-        deeper = [o for o in outcomes if o.truth.bot_range is not None
-                  and "SHALLOW" not in o.truth.tokens]
-        marked = sum(bool(o.record.flags & FLAG["SHALLOW"]) for o in deeper)
-        show("SHALLOW deeper", f"{percent(marked, len(deeper))} of bottoms at 1.5 m or more"
-             f" (not a target)")
-        empty = [o for o in outcomes if o.truth.bot_range is None]
-        if empty:
-            marked = sum(bool(o.record.flags & FLAG["SHALLOW"]) for o in empty)
-            show("SHALLOW, none", f"{percent(marked, len(empty))} of records without a bottom"
-                 f" (not a target)")
+        for low, high in SHALLOW_BANDS:
+            band = [o for o in shallow if low <= o.truth.depth < high]
+            if band:
+                show(f"  {low:g} to {high:g} m", percent(marked(band), len(band)))
+    deeper = [o for o in outcomes if o.truth.bot_range is not None
+              and "SHALLOW" not in o.truth.tokens]
+    if deeper and (shallow or marked(deeper)):
+        show("SHALLOW, resolved", f"{percent(marked(deeper), len(deeper))} of bottoms at"
+             f" {SHALLOW_DEPTH:g} m or more (not a target)")
+    empty = [o for o in outcomes if o.truth.bot_range is None]
+    if empty:
+        count = marked(empty)
+        show("SHALLOW, none", f"{percent(count, len(empty))} of records without a bottom,"
+             f" target 0 (corner cases)")
+        results["noshallow"] = (None if count == 0
+                                else f"SHALLOW on {count} of {len(empty)} records without"
+                                     f" a bottom")
 
     # Range error
     measured = [o for o in outcomes if o.measured]
@@ -364,7 +404,8 @@ def evaluate(sources, out):
                     show(f"  {source.case}", f"{len(part)} bottoms, mean {part_mean:+.4f},"
                          f" RMS {part_rms:.4f}")
         results["rms"] = None if rms <= TARGET_RMS else f"RMS {rms:.4f} above {TARGET_RMS}"
-    elif any(o.truth.counted and o.truth.snr >= MIN_SNR_DB for o in outcomes):
+    elif any(o.truth.counted and o.truth.snr >= MIN_SNR_DB and not o.truth.tokens & FLAGGED
+             for o in outcomes):
         results["rms"] = "no counted bottom was detected, so no error can be measured"
 
     # Single-shot records of the weak sequences

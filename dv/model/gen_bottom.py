@@ -76,13 +76,20 @@ CONF_MIN = 7
 # leftovers of the backscatter out.
 WIDTH_MIN = 4
 WIDTH_MAX = 40
-# Blanking to the 1.5 m shallow limit: 2 x 1.34 x 1.5 m at 1.536 GS/s is 20.6
-# samples, so a bottom above it peaks inside the blanking and sets SHALLOW.
-# In calibration runs a return without a bottom left no above bin in the
+# Blanking and shallow limit at their reset values
+BOT_BLANK = 24
+SHALLOW_LIMIT = 3
+# Cases that draw resolved bottoms from 1.6 m, and the depth cases from 1.2 m,
+# blank to the 1.5 m shallow limit instead: 2 x 1.34 x 1.5 m at 1.536 GS/s is
+# 20.6 samples, so a bottom above it peaks inside a blanking of 20 bins and one
+# at 1.6 m (22 samples) after it. The reset blanking reaches 1.75 m and would
+# blank the bottoms of 1.6 to 1.75 m that these cases count as resolved. In
+# calibration runs a return without a bottom left no above bin in that
 # blanking, and a bottom under 1.5 m at 20 dB left at least 3.
 SHALLOW_DEPTH = 1.5
-BOT_BLANK = int(math.floor(waveforms.water_samples(SHALLOW_DEPTH)))
-SHALLOW_LIMIT = 2
+RESOLVED_BLANK = int(math.floor(waveforms.water_samples(SHALLOW_DEPTH)))
+RESOLVED_SHALLOW_LIMIT = 2
+RESET_SEARCH = dict(blank=BOT_BLANK, shallow_limit=SHALLOW_LIMIT)
 # One table entry per bin, for the steep surface tail next to the start bin
 DECAY_STEP = 0
 # The decay envelope is raised by this share
@@ -106,6 +113,8 @@ class Water:
     name: str
     volume: tuple            # green backscatter over the green surface level
     decay: tuple             # 1/e length of the backscatter, samples
+    counts: tuple = None     # backscatter in counts, drawn apart from the surface
+    rise: float = None       # time constant of the backscatter's rise, samples
 
 
 @dataclass(frozen=True)
@@ -139,6 +148,13 @@ class Plan:
     jitter: float = 0.3      # RMS range change between shots of a sequence, samples
     gate_end: tuple = None   # bottom peak from the gate's last sample, samples
     lane: str = "nir"
+    blank: int = RESOLVED_BLANK
+    shallow_limit: int = RESOLVED_SHALLOW_LIMIT
+    decay_mode: int = 0      # DECAY_MODE: REF and PHASE bits
+    surface_counts: tuple = None        # green and NIR surface peaks, drawn apart
+    surface_over_bottom: tuple = None   # green and NIR surface over the bottom peak
+    bottom_counts: tuple = None         # bottom peak instead of the segment's SNR
+    levels: int = None       # surface and backscatter levels of the decay calibration
 
     @property
     def shots(self):
@@ -161,6 +177,40 @@ NEAR = ((1.0, (1.6, 6.0)),)
 SHALLOW = ((0.7, (0.3, 1.45)), (0.3, (1.6, 3.0)))
 DEEP = ((1.0, (8.0, 30.0)),)
 
+# DECAY_MODE bits
+MODE_REF = regs.DECAY_MODE_REF
+MODE_PHASE = regs.DECAY_MODE_PHASE
+
+
+def metres(samples):
+    """Depth of a water path in samples, at the waveform's group index."""
+    return samples / waveforms.water_samples(1.0)
+
+
+# Clipped surface over a faint bottom. The green and NIR surfaces of 5,000 to
+# 20,000 counts (per unit channel gain) clip every channel, and the backscatter
+# of 90 to 300 counts is drawn apart from them, so A follows the clipped
+# plateau and not the water. REF takes the reference 14 bins behind the start,
+# where the filtered tail of a surface five times full scale has fallen below
+# the backscatter, so BOT_BLANK is 14 here and not the reset value.
+VOLUME = Water("volume", volume=None, decay=(60.0, 60.0), counts=(90.0, 300.0), rise=1.5)
+CLIPPED_SCENE = dict(surface_counts=(5000.0, 20000.0), bottom_counts=(40.0, 200.0),
+                     depth=((1.0, (metres(40.0), metres(500.0))),), bottom_stretch=(1.0, 1.0),
+                     blank=14, shallow_limit=SHALLOW_LIMIT, decay_mode=MODE_REF, levels=5,
+                     nir_snr=(25.0, 40.0), green_snr=(25.0, 35.0))
+
+# Merged shallow returns at the reset blanking and shallow limit, with PHASE:
+# the bottom 2 to 4.5 samples of water path behind the surface, whose green
+# and NIR returns are three and two times the bottom. The returns without a
+# bottom lie under backscatter that lasts long or is strong.
+MERGED = Water("merged", volume=(0.15, 0.15), decay=(60.0, 60.0))
+LONG = Water("long", volume=(0.1, 0.1), decay=(100.0, 100.0))
+STRONG = Water("strong", volume=(0.7, 0.7), decay=(20.0, 20.0))
+MERGED_SCENE = dict(surface_over_bottom=(3.0, 2.0), bottom_counts=(40.0, 200.0),
+                    depth=((1.0, (metres(2.0), metres(4.5))),), bottom_stretch=(1.0, 1.0),
+                    decay_mode=MODE_PHASE, levels=5, nir_snr=(25.0, 40.0),
+                    green_snr=(25.0, 35.0), **RESET_SEARCH)
+
 PLANS = {
     "bottom_accuracy_large": Plan(
         seed=50101, water=COASTAL, segments=(Segment(1, 40, (18.0, 34.0)),),
@@ -170,10 +220,10 @@ PLANS = {
         depth=RESOLVED, bottom_share=0.8, **DRONE, **SCENE),
     "bottom_weak_n64_large": Plan(
         seed=50201, water=COASTAL, segments=(Segment(64, 3, (2.0, 6.0), weak=True),),
-        depth=DEEP, bottom_share=1.0, **AIRCRAFT, **SCENE),
+        depth=DEEP, bottom_share=1.0, **AIRCRAFT, **SCENE, **RESET_SEARCH),
     "bottom_weak_n16_small": Plan(
         seed=50202, water=COASTAL, segments=(Segment(16, 16, (4.0, 7.0), weak=True),),
-        depth=DEEP, bottom_share=1.0, **dict(DRONE, rate=500e3), **SCENE),
+        depth=DEEP, bottom_share=1.0, **dict(DRONE, rate=500e3), **SCENE, **RESET_SEARCH),
     "bottom_clipped_large": Plan(
         seed=50301, water=COASTAL, segments=(Segment(1, 24, (18.0, 26.0)),),
         depth=((1.0, (1.6, 12.0)),), bottom_share=0.85, green_overdrive=(1.2, 2.0),
@@ -204,6 +254,30 @@ PLANS = {
         seed=50602, water=TURBID,
         segments=(Segment(1, 40, (20.0, 32.0)), Segment(16, 4, (14.0, 20.0), bottom_share=1.0)),
         depth=NEAR, bottom_share=0.9, **DRONE, **SCENE),
+    "bottom_clipped_ref_large": Plan(
+        seed=50701, water=VOLUME, segments=(Segment(1, 24, None),), bottom_share=0.8,
+        **AIRCRAFT, **CLIPPED_SCENE),
+    "bottom_clipped_ref_small": Plan(
+        seed=50702, water=VOLUME, segments=(Segment(1, 40, None),), bottom_share=0.8,
+        **DRONE, **CLIPPED_SCENE),
+    "bottom_merged_large": Plan(
+        seed=50801, water=MERGED, segments=(Segment(1, 40, None),), bottom_share=1.0,
+        **AIRCRAFT, **MERGED_SCENE),
+    "bottom_merged_small": Plan(
+        seed=50802, water=MERGED, segments=(Segment(1, 40, None),), bottom_share=1.0,
+        **DRONE, **MERGED_SCENE),
+    "bottom_empty_long_large": Plan(
+        seed=50901, water=LONG, segments=(Segment(1, 20, None),), bottom_share=0.0,
+        **AIRCRAFT, **MERGED_SCENE),
+    "bottom_empty_long_small": Plan(
+        seed=50902, water=LONG, segments=(Segment(1, 20, None),), bottom_share=0.0,
+        **DRONE, **MERGED_SCENE),
+    "bottom_empty_strong_large": Plan(
+        seed=51001, water=STRONG, segments=(Segment(1, 20, None),), bottom_share=0.0,
+        **AIRCRAFT, **MERGED_SCENE),
+    "bottom_empty_strong_small": Plan(
+        seed=51002, water=STRONG, segments=(Segment(1, 20, None),), bottom_share=0.0,
+        **DRONE, **MERGED_SCENE),
 }
 
 
@@ -250,14 +324,18 @@ def settings_for(plan):
     green_shift = values[regs.FILT_SHIFT] & 0x1F
     values.update({
         regs.SHOTS: plan.segments[0].shots,
-        regs.BOT_BLANK: BOT_BLANK,
+        regs.BOT_BLANK: plan.blank,
         regs.BOT_FACTOR: bottom_factor(instrument, plan.weights, surface.coefficients,
                                        green_shift),
         regs.BOT_WIDTH: WIDTH_MIN | WIDTH_MAX << 8,
         regs.BOT_CONF_MIN: CONF_MIN,
-        regs.SHALLOW_LIMIT: SHALLOW_LIMIT,
+        regs.SHALLOW_LIMIT: plan.shallow_limit,
         regs.DECAY_STEP: DECAY_STEP,
     })
+    # DECAY_MODE is written only when a mode is used, so that the cases
+    # without one keep the register program they had before the register
+    if plan.decay_mode:
+        values[regs.DECAY_MODE] = plan.decay_mode
     setup = Setup(values, surface.table, None, surface.lag)
     setup.decay = decay_table(plan, instrument, setup)
     return setup
@@ -285,17 +363,31 @@ def clean_gate(instrument, figures, scene_of, offsets):
     return samples, clip
 
 
-def clean_signal(instrument, times, surface, green, nir, volume, decay):
+def rise_decay(rise, decay):
+    """1/e length c of the rise term: (1 - e^(-u/r)) e^(-u/d) = e^(-u/d) - e^(-u/c)."""
+    return 1.0 / (1.0 / rise + 1.0 / decay)
+
+
+def volume_shape(times, surface, sigma, decay, rise):
+    """Backscatter from the surface on, with its rise when rise is given,
+    blurred by the pulse."""
+    shape = waveforms.backscatter(times, surface, sigma, decay)
+    if rise is not None:
+        shape = shape - waveforms.backscatter(times, surface, sigma, rise_decay(rise, decay))
+    return shape
+
+
+def clean_signal(instrument, times, surface, green, nir, volume, decay, rise=None):
     """Noise-free channel signals of a return without a bottom (waveforms.py shapes)."""
     sigma = instrument.pulse_sigma
     surface_shape = waveforms.gaussian(times, surface, sigma)
-    volume_shape = waveforms.backscatter(times, surface, sigma, decay)
+    backscatter = volume_shape(times, surface, sigma, decay, rise)
     signal = np.zeros((len(instrument.channels), times.size))
     for index, channel in enumerate(instrument.channels):
         if channel.kind == "nir":
             signal[index] = channel.gain * nir * surface_shape
         else:
-            signal[index] = channel.gain * (green * surface_shape + volume * volume_shape)
+            signal[index] = channel.gain * (green * surface_shape + volume * backscatter)
     return signal
 
 
@@ -304,23 +396,16 @@ def surface_bins(plan):
     return np.linspace(low - plan.gate_delay, high - plan.gate_delay, GRID)
 
 
-def decay_table(plan, instrument, setup):
-    """Upper envelope of y(s + j) / y(s) over the water type, raised by DECAY_MARGIN.
-
-    The returns are the water type's noise-free returns without a bottom, at
-    the ends and middle of its backscatter and decay ranges, of the plan's
-    green surface levels (clipped ones included), at the plan's surface
-    positions and PHASES sub-bin phases, single and summed, through the
-    model's own arithmetic.
-    """
-    figures = FIGURES[plan.build]
-    copy_ = calibration.settings_copy(setup.values, plan.build)
-    settings = Settings(copy_, figures)
-    search = bottom.BottomSettings.from_copy(copy_)
-    noise = noise_codes(instrument)
-    gate = figures.gate
-    ratio = np.zeros(gate)
-
+def surface_levels(plan, instrument):
+    """(green, NIR) surface levels of the decay calibration."""
+    count = plan.levels or GRID
+    if plan.surface_counts is not None:
+        levels = np.linspace(*plan.surface_counts, count)
+        return [(green, nir) for green in levels for nir in levels]
+    if plan.surface_over_bottom is not None:
+        green_ratio, nir_ratio = plan.surface_over_bottom
+        return [(green_ratio * level, nir_ratio * level)
+                for level in np.linspace(*plan.bottom_counts, count)]
     green_levels = [gen_accuracy.level_for(np.mean(plan.green_snr), instrument.green,
                                            instrument, plan.weights)]
     if plan.green_overdrive is not None:
@@ -331,38 +416,154 @@ def decay_table(plan, instrument, setup):
     if plan.nir_clip_share > 0.0:
         clip_level = gen_accuracy.clipping_level([instrument.nir], instrument)
         nir_levels += [clip_level * d for d in gen_accuracy.CLIP_OVERDRIVE]
+    return [(green, nir) for green in green_levels for nir in nir_levels]
+
+
+def volume_levels(plan, instrument, green):
+    """Backscatter levels of the decay calibration under a green surface level."""
+    water = plan.water
+    if water.counts is not None:
+        return list(np.linspace(*water.counts, plan.levels or GRID))
+    return [share * water_level(plan, instrument, green)
+            for share in np.linspace(*water.volume, GRID)]
+
+
+def decay_table(plan, instrument, setup):
+    """Decay table of section 5.5 for the plan's DECAY_MODE, from the water
+    type's noise-free returns without a bottom.
+
+    The returns are those of the water type's backscatter levels and decay
+    lengths, of the plan's surface levels (clipped ones included), at the
+    plan's surface positions and PHASES sub-bin phases, single and summed,
+    through the model's own arithmetic. Without a mode the table is the upper
+    envelope of y(s + j) / y(s), raised by DECAY_MARGIN.
+    """
+    figures = FIGURES[plan.build]
+    copy_ = calibration.settings_copy(setup.values, plan.build)
+    settings = Settings(copy_, figures)
+    search = bottom.BottomSettings.from_copy(copy_)
+    noise = noise_codes(instrument)
+    gate = figures.gate
+    ratios = ModeRatios(search, gate)
+
     summed = any(s.shots > 1 for s in plan.segments)
     spreads = [[0.0]] + ([list((np.arange(PHASES) + 0.5) / PHASES - 0.5)] if summed else [])
+    rise = plan.water.rise
 
-    for volume in np.linspace(*plan.water.volume, GRID):
-        for decay in np.linspace(*plan.water.decay, GRID):
-            for green in green_levels:
-                for nir in nir_levels:
-                    for position in surface_bins(plan):
-                        for phase in range(PHASES):
-                            for spread in spreads:
-                                centre = position + phase / PHASES
+    for green, nir in surface_levels(plan, instrument):
+        for level in volume_levels(plan, instrument, green):
+            for decay in np.linspace(*plan.water.decay, GRID):
+                for position in surface_bins(plan):
+                    for phase in range(PHASES):
+                        for spread in spreads:
+                            centre = position + phase / PHASES
 
-                                level = volume * water_level(plan, instrument, green)
+                            def scene_of(times, c=centre, g=green, n=nir, v=level, d=decay):
+                                return clean_signal(instrument, times, c, g, n, v, d, rise)
 
-                                def scene_of(times, c=centre, g=green, n=nir, v=level, d=decay):
-                                    return clean_signal(instrument, times, c, g, n, v, d)
+                            samples, clip = clean_gate(instrument, figures, scene_of, spread)
+                            count = len(spread)
+                            lanes = dsp.process(samples, clip, noise * count, count,
+                                                settings, figures, setup.gain)
+                            lane, start, position_start = bottom.start_bin(
+                                lanes["green"], lanes["nir"], search, gate)
+                            if lane is None:
+                                raise AssertionError(f"no surface in the {plan.water.name}"
+                                                     f" calibration")
+                            ratios.add(lanes["green_y"], start, position_start)
+    return ratios.table(DECAY_STEP, DECAY_MARGIN)
 
-                                samples, clip = clean_gate(instrument, figures, scene_of, spread)
-                                count = len(spread)
-                                lanes = dsp.process(samples, clip, noise * count, count,
-                                                    settings, figures, setup.gain)
-                                lane, start, _ = bottom.start_bin(lanes["green"], lanes["nir"],
-                                                                  search, gate)
-                                if lane is None:
-                                    raise AssertionError(f"no surface in the {plan.water.name}"
-                                                         f" calibration")
-                                y = lanes["green_y"].astype(np.float64)
-                                if y[start] <= 0:
-                                    continue
-                                tail = y[start:] / y[start]
-                                ratio[:tail.size] = np.maximum(ratio[:tail.size], tail)
-    return calibration.entries(ratio, DECAY_STEP, DECAY_MARGIN)
+
+class ModeRatios:
+    """Ratios y(s + j) / A (and / A_r past the blanking with REF) of the
+    calibration returns, with the phase p of each when PHASE is set."""
+
+    def __init__(self, search, gate):
+        self.search = search
+        self.gate = gate
+        self.envelope = np.zeros(gate)
+        self.waves = []
+
+    @property
+    def plain(self):
+        return not (self.search.ref or self.search.phase)
+
+    def add(self, y, start, start_position):
+        y = np.asarray(y, dtype=np.int64)
+        amplitude = max(0, int(y[start]))
+        if amplitude == 0:
+            return
+        tail = y[start:].astype(np.float64)
+        if self.plain:
+            ratio = tail / amplitude
+            self.envelope[:ratio.size] = np.maximum(self.envelope[:ratio.size], ratio)
+            return
+        blank = self.search.blank
+        head = min(tail.size, blank + 1)
+        ratio = np.zeros(tail.size)
+        ratio[:head] = tail[:head] / amplitude
+        reference = bottom.reference_amplitude(y, start, amplitude, self.search)
+        if reference > 0:
+            ratio[head:] = tail[head:] / reference
+        phase = bottom.start_phase(start, start_position, self.search) if self.search.phase else 0
+        self.waves.append((phase, ratio))
+
+    def table(self, step, margin):
+        if self.plain:
+            return calibration.entries(self.envelope, step, margin)
+        return mode_entries(self.waves, self.search.blank, self.gate, step, margin)
+
+
+def mode_entries(waves, blank, length, step, margin):
+    """Table entries of section 5.5 for REF or PHASE.
+
+    Each wave gives its ratio of offset j at offset j - p/256 in the blanking
+    (p = 0 without PHASE) and at j past it. Every entry takes the largest ratio
+    that the waves give at its offset, raised by margin, and entries are then
+    raised until D, and E in the blanking, lie at or above every ratio in the
+    model's own arithmetic.
+    """
+    if step != 0:
+        raise ValueError("the mode tables are made for one entry per bin")
+    wanted = np.zeros(length)
+    for phase, ratio in waves:
+        offsets = np.arange(ratio.size, dtype=np.float64)
+        head = min(ratio.size, blank + 1)
+        offsets[1:head] -= phase / 256.0
+        read = ratio.copy()
+        read[:head] = np.interp(np.arange(head, dtype=np.float64), offsets[:head], ratio[:head])
+        wanted[:read.size] = np.maximum(wanted[:read.size], read)
+    first = np.where(wanted >= calibration.RATIO_FLOOR,
+                     np.ceil(calibration.UNIT * wanted * (1.0 + margin)), 0.0)
+    table = np.zeros(regs.TABLE_ENTRIES, dtype=np.int64)
+    size = min(regs.TABLE_ENTRIES, length)
+    table[:size] = np.minimum(first[:size], calibration.ENTRY_LIMIT)
+
+    needs = []
+    for phase, ratio in waves:
+        need = np.where(ratio >= calibration.RATIO_FLOOR, np.ceil(calibration.UNIT * ratio), 0)
+        needs.append((phase, np.minimum(need, calibration.ENTRY_LIMIT).astype(np.int64)))
+    for _ in range(regs.TABLE_ENTRIES):
+        raised = False
+        for phase, need in needs:
+            curve = bottom.table_curve(table, 0, max(need.size, blank + 2))
+            moved = bottom.moved_curve(curve, phase, blank)
+            reached = curve[:need.size].copy()
+            head = min(need.size, blank + 1)
+            reached[:head] = moved[:head]
+            short = need - reached
+            for offset in np.flatnonzero(short > 0):
+                lift = int(short[offset])
+                entries = {min(offset, bottom.TABLE_LAST)}
+                if 1 <= offset <= blank and phase:
+                    neighbour = offset - (1 if phase > 0 else -1)
+                    entries.add(min(neighbour, blank))
+                for entry in entries:
+                    table[entry] = min(calibration.ENTRY_LIMIT, table[entry] + lift)
+                raised = True
+        if not raised:
+            return table
+    raise AssertionError("decay table entries do not cover the calibration ratios")
 
 
 # ------------------------------------------------------------------------------
@@ -404,33 +605,52 @@ def sequences_for(plan, instrument, rng):
     ends = []
     for segment in plan.segments:
         for _ in range(segment.sequences):
-            if plan.green_overdrive is not None:
+            bottom_level = None
+            if plan.surface_over_bottom is not None:
+                bottom_level = rng.uniform(*plan.bottom_counts)
+                green_level, nir_level = (ratio * bottom_level
+                                          for ratio in plan.surface_over_bottom)
+            elif plan.surface_counts is not None:
+                green_level = rng.uniform(*plan.surface_counts)
+                nir_level = rng.uniform(*plan.surface_counts)
+            elif plan.green_overdrive is not None:
                 green_level = (gen_accuracy.clipping_level(green, instrument)
                                * rng.uniform(*plan.green_overdrive))
             else:
                 green_level = gen_accuracy.level_for(rng.uniform(*plan.green_snr), green,
                                                      instrument, plan.weights)
-            if rng.uniform() < plan.nir_clip_share:
-                nir_level = (gen_accuracy.clipping_level(nir, instrument)
-                             * rng.uniform(*gen_accuracy.CLIP_OVERDRIVE))
+            if plan.surface_counts is None and plan.surface_over_bottom is None:
+                if rng.uniform() < plan.nir_clip_share:
+                    nir_level = (gen_accuracy.clipping_level(nir, instrument)
+                                 * rng.uniform(*gen_accuracy.CLIP_OVERDRIVE))
+                else:
+                    nir_level = gen_accuracy.level_for(rng.uniform(*plan.nir_snr), nir,
+                                                       instrument, plan.weights)
+            surface_range = rng.uniform(*plan.surface_range)
+            if plan.water.counts is not None:
+                volume_level = rng.uniform(*plan.water.counts)
             else:
-                nir_level = gen_accuracy.level_for(rng.uniform(*plan.nir_snr), nir, instrument,
-                                                   plan.weights)
+                volume_level = (water_level(plan, instrument, green_level)
+                                * rng.uniform(*plan.water.volume))
             base = Scene(
                 trigger=0, t0_time=0.0, t0_energy=1.0,
-                surface_range=rng.uniform(*plan.surface_range),
+                surface_range=surface_range,
                 green_level=green_level,
                 nir_level=nir_level,
-                volume_level=water_level(plan, instrument, green_level)
-                * rng.uniform(*plan.water.volume),
+                volume_level=volume_level,
                 volume_decay=rng.uniform(*plan.water.decay),
             )
-            bottom_snr = rng.uniform(*segment.bottom_snr)
+            bottom_snr = None if segment.bottom_snr is None else rng.uniform(*segment.bottom_snr)
             share = plan.bottom_share if segment.bottom_share is None else segment.bottom_share
             if rng.uniform() < share:
                 base.bottom_depth = waveforms.water_samples(pick_depth(plan, rng))
-                base.bottom_level = gen_accuracy.level_for(bottom_snr, green, instrument,
-                                                           plan.weights)
+                if plan.bottom_counts is None:
+                    base.bottom_level = gen_accuracy.level_for(bottom_snr, green, instrument,
+                                                               plan.weights)
+                elif bottom_level is None:
+                    base.bottom_level = rng.uniform(*plan.bottom_counts)
+                else:
+                    base.bottom_level = bottom_level
                 base.bottom_sigma = instrument.pulse_sigma * rng.uniform(*plan.bottom_stretch)
             scenes = []
             for _ in range(segment.shots):
@@ -546,6 +766,26 @@ def place(case, scenes, rendered):
     return t0_live, Model(case, range_unit=True).run()
 
 
+def render(plan, instrument, scenes, cycles, rng):
+    """waveforms.render_case with the backscatter's rise of the water type.
+
+    The rise is rendered as a second scene of each shot that carries only a
+    negative backscatter of the shorter length of rise_decay(), and its truth
+    is dropped.
+    """
+    rise = plan.water.rise
+    if rise is None:
+        return waveforms.render_case(instrument, scenes, cycles, rng)
+    parts = [Scene(trigger=scene.trigger, t0_time=scene.t0_time, t0_energy=0.0,
+                   surface_range=scene.surface_range, green_level=0.0, nir_level=0.0,
+                   volume_level=-scene.volume_level,
+                   volume_decay=rise_decay(rise, scene.volume_decay))
+             for scene in scenes]
+    rendered = waveforms.render_case(instrument, list(scenes) + parts, cycles, rng)
+    rendered.truth = rendered.truth[:len(scenes)]
+    return rendered
+
+
 def build_case(name, plan):
     instrument = INSTRUMENTS[plan.build]
     figures = FIGURES[plan.build]
@@ -566,13 +806,12 @@ def build_case(name, plan):
     # elsewhere. The noise comes from its own generator, so a second render
     # with the gate-end bottoms moved draws the same noise and the same T0.
     render_seed = [plan.seed, 1]
-    rendered = waveforms.render_case(instrument, scenes, cycles,
-                                     np.random.default_rng(render_seed))
+    rendered = render(plan, instrument, scenes, cycles, np.random.default_rng(render_seed))
     t0_live, placement = place(case, scenes, rendered)
     if plan.gate_end is not None:
         place_gate_end(plan, scenes, placement.shots, figures, rng)
-        rendered = waveforms.render_case(instrument, scenes, cycles,
-                                         np.random.default_rng(render_seed))
+        rendered = render(plan, instrument, scenes, cycles,
+                          np.random.default_rng(render_seed))
         if not np.array_equal(rendered.t0[t0_live], case.t0[t0_live]):
             raise AssertionError(f"{name}: T0 stream changed in the second render")
     _, adc_live = live_windows(case, placement.shots, [])
@@ -693,10 +932,34 @@ def truth_lines(plan, rendered, sequences, gates):
     return lines
 
 
+def water_text(plan):
+    """The truth file's line on the water type."""
+    water = plan.water
+    decay = f"decay {water.decay[0]:g} to {water.decay[1]:g} samples"
+    if water.rise is not None:
+        decay = f"rise {water.rise:g} samples, {decay}"
+    if water.counts is not None:
+        return (f"# Water {water.name}: backscatter {water.counts[0]:g} to {water.counts[1]:g}"
+                f" counts drawn apart from the surface, {decay}.")
+    reference = "nominal green surface" if plan.green_overdrive else "green surface"
+    return (f"# Water {water.name}: backscatter {water.volume[0]:g} to {water.volume[1]:g}"
+            f" of the {reference}, {decay}.")
+
+
+def settings_text(values):
+    """The truth file's lines on the bottom settings."""
+    bot_width = values[regs.BOT_WIDTH]
+    return [
+        f"# Bottom settings: BOT_BLANK {values[regs.BOT_BLANK]}, BOT_FACTOR"
+        f" {values[regs.BOT_FACTOR]}, BOT_WIDTH {bot_width & 0x3F} to {bot_width >> 8},"
+        f" BOT_CONF_MIN {values[regs.BOT_CONF_MIN]},",
+        f"# SHALLOW_LIMIT {values[regs.SHALLOW_LIMIT]}, DECAY_STEP {values[regs.DECAY_STEP]},"
+        f" DECAY_MODE {values.get(regs.DECAY_MODE, 0)}.",
+    ]
+
+
 def write_truth(folder, plan, setup, lines):
     values = setup.values
-    bot_width = values[regs.BOT_WIDTH]
-    reference = "nominal green surface" if plan.green_overdrive else "green surface"
     text = [
         f"# {HEADER}",
         "# Float64 truth of every record. Ranges are in samples from the true outgoing",
@@ -711,13 +974,8 @@ def write_truth(folder, plan, setup, lines):
         f"#   BEYOND_GATE   bottom peak past bin S - 1 - {LAST_FIT:g}",
         "#   SUM           the record holds an N-shot sum",
         "#   WEAK          the sum's bottom is too weak for single shots",
-        f"# Water {plan.water.name}: backscatter {plan.water.volume[0]:g} to"
-        f" {plan.water.volume[1]:g} of the {reference}, decay {plan.water.decay[0]:g} to"
-        f" {plan.water.decay[1]:g} samples.",
-        f"# Bottom settings: BOT_BLANK {values[regs.BOT_BLANK]}, BOT_FACTOR"
-        f" {values[regs.BOT_FACTOR]}, BOT_WIDTH {bot_width & 0x3F} to {bot_width >> 8},"
-        f" BOT_CONF_MIN {values[regs.BOT_CONF_MIN]},",
-        f"# SHALLOW_LIMIT {values[regs.SHALLOW_LIMIT]}, DECAY_STEP {values[regs.DECAY_STEP]}.",
+        water_text(plan),
+        *settings_text(values),
         f"# T0 lag of the nominal pulse {setup.lag:.6f} samples, corrected by LANE_OFFSET.",
         "# SEQ SURF_RANGE SURF_SNR_DB LANE BOT_RANGE BOT_SNR_DB FLAGS",
     ]
@@ -736,12 +994,15 @@ def describe(name, plan, setup):
     values = setup.values
     decay = setup.decay
     return (f"{name}: water {plan.water.name}, BOT_FACTOR {values[regs.BOT_FACTOR]},"
-            f" BOT_BLANK {values[regs.BOT_BLANK]}, decay entries 0/{BOT_BLANK + 1}/64/128"
-            f" {decay[0]}/{decay[BOT_BLANK + 1]}/{decay[64]}/{decay[128]}")
+            f" BOT_BLANK {plan.blank}, SHALLOW_LIMIT {plan.shallow_limit}, DECAY_MODE"
+            f" {plan.decay_mode}, decay entries 0/{plan.blank + 1}/64/128"
+            f" {decay[0]}/{decay[plan.blank + 1]}/{decay[64]}/{decay[128]}")
 
 
 def write(args, name, plan):
     plan = replace(plan, seed=plan.seed + args.seed_offset)
+    if args.decay_mode is not None:
+        plan = replace(plan, decay_mode=args.decay_mode)
     started = time.time()
     if args.settings:
         print(describe(name, plan, settings_for(plan)))
@@ -764,6 +1025,9 @@ def main():
                         help="print the calibrated settings and write nothing")
     parser.add_argument("--seed-offset", type=int, default=0,
                         help="added to every seed, for calibration runs outside the cases")
+    parser.add_argument("--decay-mode", type=int, choices=range(4),
+                        help="DECAY_MODE of every case and its table, for comparisons of the"
+                             " model outside the cases")
     return generators.write_plans(parser, PLANS, HEADER, write)
 
 

@@ -21,7 +21,7 @@ import argparse
 import concurrent.futures
 import sys
 import time
-from dataclasses import dataclass
+from dataclasses import dataclass, replace
 from pathlib import Path
 
 import numpy as np
@@ -126,25 +126,58 @@ def bottom_jobs(build, seed):
     else:
         edge = dict(gen_bottom.SMALL, rate=500e3, gate_delay=160, surface_range=(900.0, 960.0))
     common = dict(nir_snr=(25.0, 40.0), green_snr=(25.0, 35.0), **STRETCH)
+    # Each case keeps the seed of its number, and 3 and 4 are left free
     plans = [
-        ("coastal", dict(water=COASTAL, segments=mixed(60, 40, (20.0, 34.0)), depth=RESOLVED,
-                         **scene)),
-        ("turbid", dict(water=TURBID, segments=mixed(60, 40, (20.0, 32.0)), depth=NEAR,
-                        **scene)),
-        ("clipped", dict(water=COASTAL, segments=mixed(60, 40, (20.0, 30.0)),
-                         depth=((1.0, (1.6, 12.0)),), green_overdrive=(1.2, 2.0),
-                         nir_clip_share=0.5, **scene)),
-        ("shallow", dict(water=COASTAL, segments=mixed(70, 30, (20.0, 34.0)), depth=SHALLOW,
-                         **scene)),
-        ("gate_end", dict(water=COASTAL, segments=mixed(100, 0, (20.0, 34.0)),
-                          depth=RESOLVED, gate_end=(-20.0, 3.0), **edge)),
-        ("clear", dict(water=CLEAR, segments=mixed(50, 50, (20.0, 34.0)), depth=DEEP,
-                       **scene)),
+        (1, "coastal", dict(water=COASTAL, segments=mixed(60, 40, (20.0, 34.0)),
+                            depth=RESOLVED, **scene)),
+        (2, "turbid", dict(water=TURBID, segments=mixed(60, 40, (20.0, 32.0)), depth=NEAR,
+                           **scene)),
+        (5, "gate_end", dict(water=COASTAL, segments=mixed(100, 0, (20.0, 34.0)),
+                             depth=RESOLVED, gate_end=(-20.0, 3.0), **edge)),
+        # Bottoms from 8 m allow the reset blanking and shallow limit
+        (6, "clear", dict(water=CLEAR, segments=mixed(50, 50, (20.0, 34.0)), depth=DEEP,
+                          **gen_bottom.RESET_SEARCH, **scene)),
     ]
     jobs = []
-    for number, (kind, fields) in enumerate(plans, start=1):
+    for number, kind, fields in plans:
         plan = Plan(seed=seed + number, bottom_share=1.0, **common, **fields)
         jobs.append(Job(f"set_bottom_{kind}_{build}", f"set_bottom_{build}", plan, "nir"))
+    return jobs
+
+
+def clipped_jobs(build, seed, cases, mode=gen_bottom.MODE_REF):
+    """Clipped surfaces of 5,000 to 20,000 counts over faint bottoms with REF,
+    the scenario of gen_bottom.CLIPPED_SCENE, in cases of 45 records with a
+    bottom and 15 without."""
+    scene = AIRCRAFT if build == "large" else DRONE
+    fields = dict(gen_bottom.CLIPPED_SCENE, decay_mode=mode)
+    jobs = []
+    for number in range(1, cases + 1):
+        plan = Plan(seed=seed + number, water=gen_bottom.VOLUME, segments=mixed(45, 15, None),
+                    bottom_share=1.0, **scene, **fields)
+        jobs.append(Job(f"set_bottom_clipped_{build}_{number}", f"set_bottom_clipped_{build}",
+                        plan, "nir"))
+    return jobs
+
+
+# Shallow set: depths from 0 m in the four bands that the SHALLOW rate is
+# given for, and resolved bottoms from 1.6 m
+SHALLOW_BANDS = ((0.15, (0.0, 0.15)), (0.15, (0.15, 0.35)), (0.2, (0.35, 0.75)),
+                 (0.2, (0.75, 1.45)), (0.3, (1.6, 3.0)))
+
+
+def shallow_jobs(build, seed, cases, mode=gen_bottom.MODE_PHASE):
+    """Shallow water from 0 m at the reset blanking and shallow limit with
+    PHASE, in cases of 70 records with a bottom and 30 without."""
+    scene = AIRCRAFT if build == "large" else DRONE
+    jobs = []
+    for number in range(1, cases + 1):
+        plan = Plan(seed=seed + number, water=COASTAL, segments=mixed(70, 30, (20.0, 34.0)),
+                    depth=SHALLOW_BANDS, bottom_share=1.0, nir_snr=(25.0, 40.0),
+                    green_snr=(25.0, 35.0), decay_mode=mode, **gen_bottom.RESET_SEARCH,
+                    **STRETCH, **scene)
+        jobs.append(Job(f"set_bottom_shallow_{build}_{number}", f"set_bottom_shallow_{build}",
+                        plan, "nir"))
     return jobs
 
 
@@ -158,7 +191,7 @@ def weak_jobs(build, seed, cases, sequences):
         plan = Plan(seed=seed + number, water=COASTAL,
                     segments=(Segment(shots, sequences, snr, weak=True),),
                     depth=DEEP, bottom_share=1.0, nir_snr=(25.0, 40.0), green_snr=(25.0, 35.0),
-                    **STRETCH, **scene)
+                    **gen_bottom.RESET_SEARCH, **STRETCH, **scene)
         name = f"set_weak_n{shots}_{build}_{number}"
         jobs.append(Job(name, f"set_weak_n{shots}_{build}", plan, "nir"))
     return jobs
@@ -167,6 +200,8 @@ def weak_jobs(build, seed, cases, sequences):
 JOBS = (surface_jobs("large", "nir", 61100) + surface_jobs("small", "nir", 61200)
         + surface_jobs("large", "green", 61300) + surface_jobs("small", "green", 61400)
         + bottom_jobs("large", 62100) + bottom_jobs("small", 62200)
+        + clipped_jobs("large", 64100, cases=5) + clipped_jobs("small", 64200, cases=5)
+        + shallow_jobs("large", 65100, cases=3) + shallow_jobs("small", 65200, cases=3)
         + weak_jobs("large", 63100, cases=10, sequences=3)
         + weak_jobs("small", 63200, cases=3, sequences=10))
 PLANS = {job.name: job for job in JOBS}
@@ -241,7 +276,7 @@ def write_truth(folder, job, setup, lines):
         "# of the return over the standard deviation of the noise floor, in dB, on the",
         "# reporting lane named in LANE for the surface and on the green lane for the",
         "# bottom (weighted channel sums), plus 10 log10(N) for an N-shot record. FLAGS:",
-        "#   CLEAR, COASTAL, TURBID  water type",
+        "#   CLEAR, COASTAL, TURBID, VOLUME  water type",
         "#   NIR_OFF       the NIR channel is disabled",
         "#   NIR_EMPTY     the NIR channel is enabled and has no return",
         "#   SURF_CLIPPED  the reporting lane's surface is clipped",
@@ -252,9 +287,8 @@ def write_truth(folder, job, setup, lines):
         "#   BEYOND_GATE   bottom peak past the gate's last bin",
         "#   SUM           the record holds an N-shot sum",
         "#   WEAK          the sum's bottom is too weak for single shots",
-        f"# Water {plan.water.name}: backscatter {plan.water.volume[0]:g} to"
-        f" {plan.water.volume[1]:g} of the green surface, decay {plan.water.decay[0]:g} to"
-        f" {plan.water.decay[1]:g} samples.",
+        gen_bottom.water_text(plan),
+        *gen_bottom.settings_text(values),
         f"# T0 lag of the nominal pulse {setup.lag:.6f} samples, corrected by LANE_OFFSET"
         f" {values[regs.LANE_OFFSET]:#010x}.",
         "# SEQ SURF_RANGE SURF_SNR_DB LANE BOT_RANGE BOT_SNR_DB FLAGS",
@@ -286,6 +320,9 @@ def main():
     parser.add_argument("--list", action="store_true", help="list the cases and their sets")
     parser.add_argument("-j", "--jobs", type=int, default=2,
                         help="worker processes (default 2)")
+    parser.add_argument("--decay-mode", type=int, choices=range(4),
+                        help="DECAY_MODE of every case and its table, for comparisons of the"
+                             " model outside the test list")
     args = parser.parse_args()
 
     if args.list:
@@ -301,6 +338,9 @@ def main():
     Path(args.out).mkdir(parents=True, exist_ok=True)
     # Longest cases first, so that the pool ends together
     jobs = sorted((PLANS[n] for n in names), key=lambda job: -job.plan.shots)
+    if args.decay_mode is not None:
+        jobs = [replace(job, plan=replace(job.plan, decay_mode=args.decay_mode))
+                for job in jobs]
     failed = 0
     with concurrent.futures.ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = {pool.submit(write_case, job, args.out): job for job in jobs}
