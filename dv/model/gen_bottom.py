@@ -25,7 +25,6 @@ from pathlib import Path
 
 import numpy as np
 
-import bottom
 import calibration
 import casefile
 import dsp
@@ -435,16 +434,13 @@ def decay_table(plan, instrument, setup):
     The returns are those of the water type's backscatter levels and decay
     lengths, of the plan's surface levels (clipped ones included), at the
     plan's surface positions and PHASES sub-bin phases, single and summed,
-    through the model's own arithmetic. Without a mode the table is the upper
-    envelope of y(s + j) / y(s), raised by DECAY_MARGIN.
+    through the model's own arithmetic. The ratios are raised by DECAY_MARGIN.
     """
     figures = FIGURES[plan.build]
     copy_ = calibration.settings_copy(setup.values, plan.build)
     settings = Settings(copy_, figures)
-    search = bottom.BottomSettings.from_copy(copy_)
     noise = noise_codes(instrument)
-    gate = figures.gate
-    ratios = ModeRatios(search, gate)
+    ratios = calibration.Envelope(copy_, plan.build)
 
     summed = any(s.shots > 1 for s in plan.segments)
     spreads = [[0.0]] + ([list((np.arange(PHASES) + 0.5) / PHASES - 0.5)] if summed else [])
@@ -465,105 +461,10 @@ def decay_table(plan, instrument, setup):
                             count = len(spread)
                             lanes = dsp.process(samples, clip, noise * count, count,
                                                 settings, figures, setup.gain)
-                            lane, start, position_start = bottom.start_bin(
-                                lanes["green"], lanes["nir"], search, gate)
-                            if lane is None:
+                            if not ratios.add(lanes):
                                 raise AssertionError(f"no surface in the {plan.water.name}"
                                                      f" calibration")
-                            ratios.add(lanes["green_y"], start, position_start)
     return ratios.table(DECAY_STEP, DECAY_MARGIN)
-
-
-class ModeRatios:
-    """Ratios y(s + j) / A (and / A_r past the blanking with REF) of the
-    calibration returns, with the phase p of each when PHASE is set."""
-
-    def __init__(self, search, gate):
-        self.search = search
-        self.gate = gate
-        self.envelope = np.zeros(gate)
-        self.waves = []
-
-    @property
-    def plain(self):
-        return not (self.search.ref or self.search.phase)
-
-    def add(self, y, start, start_position):
-        y = np.asarray(y, dtype=np.int64)
-        amplitude = max(0, int(y[start]))
-        if amplitude == 0:
-            return
-        tail = y[start:].astype(np.float64)
-        if self.plain:
-            ratio = tail / amplitude
-            self.envelope[:ratio.size] = np.maximum(self.envelope[:ratio.size], ratio)
-            return
-        blank = self.search.blank
-        head = min(tail.size, blank + 1)
-        ratio = np.zeros(tail.size)
-        ratio[:head] = tail[:head] / amplitude
-        reference = bottom.reference_amplitude(y, start, amplitude, self.search)
-        if reference > 0:
-            ratio[head:] = tail[head:] / reference
-        phase = bottom.start_phase(start, start_position, self.search) if self.search.phase else 0
-        self.waves.append((phase, ratio))
-
-    def table(self, step, margin):
-        if self.plain:
-            return calibration.entries(self.envelope, step, margin)
-        return mode_entries(self.waves, self.search.blank, self.gate, step, margin)
-
-
-def mode_entries(waves, blank, length, step, margin):
-    """Table entries of section 5.5 for REF or PHASE.
-
-    Each wave gives its ratio of offset j at offset j - p/256 in the blanking
-    (p = 0 without PHASE) and at j past it. Every entry takes the largest ratio
-    that the waves give at its offset, raised by margin, and entries are then
-    raised until D, and E in the blanking, lie at or above every ratio in the
-    model's own arithmetic.
-    """
-    if step != 0:
-        raise ValueError("the mode tables are made for one entry per bin")
-    wanted = np.zeros(length)
-    for phase, ratio in waves:
-        offsets = np.arange(ratio.size, dtype=np.float64)
-        head = min(ratio.size, blank + 1)
-        offsets[1:head] -= phase / 256.0
-        read = ratio.copy()
-        read[:head] = np.interp(np.arange(head, dtype=np.float64), offsets[:head], ratio[:head])
-        wanted[:read.size] = np.maximum(wanted[:read.size], read)
-    first = np.where(wanted >= calibration.RATIO_FLOOR,
-                     np.ceil(calibration.UNIT * wanted * (1.0 + margin)), 0.0)
-    table = np.zeros(regs.TABLE_ENTRIES, dtype=np.int64)
-    size = min(regs.TABLE_ENTRIES, length)
-    table[:size] = np.minimum(first[:size], calibration.ENTRY_LIMIT)
-
-    needs = []
-    for phase, ratio in waves:
-        need = np.where(ratio >= calibration.RATIO_FLOOR, np.ceil(calibration.UNIT * ratio), 0)
-        needs.append((phase, np.minimum(need, calibration.ENTRY_LIMIT).astype(np.int64)))
-    for _ in range(regs.TABLE_ENTRIES):
-        raised = False
-        for phase, need in needs:
-            curve = bottom.table_curve(table, 0, max(need.size, blank + 2))
-            moved = bottom.moved_curve(curve, phase, blank)
-            reached = curve[:need.size].copy()
-            head = min(need.size, blank + 1)
-            reached[:head] = moved[:head]
-            short = need - reached
-            for offset in np.flatnonzero(short > 0):
-                lift = int(short[offset])
-                entries = {min(offset, bottom.TABLE_LAST)}
-                if 1 <= offset <= blank and phase:
-                    neighbour = offset - (1 if phase > 0 else -1)
-                    entries.add(min(neighbour, blank))
-                for entry in entries:
-                    table[entry] = min(calibration.ENTRY_LIMIT, table[entry] + lift)
-                raised = True
-        if not raised:
-            return table
-    raise AssertionError("decay table entries do not cover the calibration ratios")
 
 
 # ------------------------------------------------------------------------------
