@@ -33,21 +33,28 @@ module slr_bottom
   localparam int unsigned SHIFT_SUM_W = OFFSET_SUM_W - FRAC_W;
   localparam logic signed [SHIFT_SUM_W-1:0] SHIFT_HIGH = SHIFT_SUM_W'(START_SHIFT_MAX);
   localparam logic signed [SHIFT_SUM_W-1:0] SHIFT_LOW = -SHIFT_SUM_W'(START_SHIFT_MAX);
+  // One bit above the gate, so the stream reaches the bin after the gate's
+  // last bin, which the phase reads
+  localparam int unsigned TABLE_BIN_W = GATE_BIN_W + 1;
 
   if (BOTTOM_LATENCY > BOTTOM_LATENCY_MAX) begin : g_bad_latency
     $error("slr_bottom: latency %0d is over %0d", BOTTOM_LATENCY, BOTTOM_LATENCY_MAX);
   end
 
   typedef struct packed {
-    logic [BLANK_W-1:0]             blank;
-    logic [FACTOR_W-1:0]            factor;
-    logic [WIDTH_W-1:0]             width_min;
-    logic [WIDTH_W-1:0]             width_max;
-    logic [CONF_W-1:0]              conf_min;
-    logic [SHALLOW_W-1:0]           shallow_limit;
-    logic [1:0]                     decay_step;
-    logic [OFFSET_W-1:0]            offset;
-    logic signed [SHIFT_BINS_W-1:0] shift;
+    logic [BLANK_W-1:0]                 blank;
+    logic [FACTOR_W-1:0]                factor;
+    logic [WIDTH_W-1:0]                 width_min;
+    logic [WIDTH_W-1:0]                 width_max;
+    logic [CONF_W-1:0]                  conf_min;
+    logic [SHALLOW_W-1:0]               shallow_limit;
+    logic [1:0]                         decay_step;
+    logic [OFFSET_W-1:0]                offset;
+    logic signed [SHIFT_BINS_W-1:0]     shift;
+    logic [NUM_LANES-1:0][OFFSET_W-1:0] lane_offset;
+    logic [TAIL_WEIGHT_W-1:0]           tail_weight;
+    logic [TAIL_DISTANCE_W-1:0]         tail_distance;
+    decay_mode_t                        mode;
   } bottom_set_t;
 
   // --------------------------------------------------------------------------
@@ -74,18 +81,26 @@ module slr_bottom
   logic                                            line_resid_last;
   logic        [ GATE_BEAT_W-1:0]                  line_resid_beat;
   logic        [BEAT_SAMPLES-1:0][     FILT_W-1:0] line_resid_sample;
+  logic        [BEAT_SAMPLES-1:0][    TABLE_W-1:0] line_resid_decay;
+  logic        [GATE_CYCLE_W-1:0]                  line_start_cycle;
+  fit_sample_t                                     line_start_sample;
+  // Read by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                            start_phase_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  phase_t                                          start_phase;
 
   logic                                            start_found;
   logic        [  LANE_IDX_W-1:0]                  start_lane;
   logic        [  GATE_BIN_W-1:0]                  start_bin;
   logic        [    REGION_W-1:0]                  start_region;
-  logic        [  GATE_BIN_W-1:0]                  table_origin;
+  logic        [ TABLE_BIN_W-1:0]                  table_origin;
 
   // The stream is aligned by the line, so its valid is not read
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                            table_resid_valid;
+  logic                                            table_line_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [BEAT_SAMPLES-1:0][    TABLE_W-1:0] table_resid_decay;
+  logic        [BEAT_SAMPLES-1:0][    TABLE_W-1:0] table_line_decay;
   logic        [BEAT_SAMPLES-1:0][THRESHOLD_W-1:0] thr_resid_threshold;
 
   logic                                            resid_cand_valid;
@@ -137,6 +152,10 @@ module slr_bottom
     settings_next.shallow_limit = regs_bottom_settings.shallow_limit;
     settings_next.decay_step = regs_bottom_settings.decay_step;
     settings_next.offset = regs_bottom_settings.lane_offset[LANE_GREEN];
+    settings_next.lane_offset = regs_bottom_settings.lane_offset;
+    settings_next.tail_weight = regs_bottom_settings.tail_weight;
+    settings_next.tail_distance = regs_bottom_settings.tail_distance;
+    settings_next.mode = regs_bottom_settings.decay_mode;
     if (offset_shift > SHIFT_HIGH) begin
       settings_next.shift = SHIFT_BINS_W'(SHIFT_HIGH);
     end else if (offset_shift < SHIFT_LOW) begin
@@ -166,15 +185,23 @@ module slr_bottom
       .mfilt_line_last       (mfilt_bottom_beat.last),
       .mfilt_line_sample     (mfilt_bottom_beat.sample[LANE_GREEN]),
       .mfilt_line_gain       (mfilt_bottom_beat.green_gain),
+      .mfilt_line_nir        (mfilt_bottom_beat.sample[LANE_NIR]),
+      .regs_line_mode        (settings_q.mode),
       .start_line_found      (start_found),
       .start_line_bin        (start_bin),
+      .start_line_region     (start_region),
+      .start_line_phase      (start_phase),
+      .table_line_decay      (table_line_decay),
       .line_start_event_valid(line_start_event_valid),
       .line_start_event_beat (line_start_event_beat),
+      .line_start_cycle      (line_start_cycle),
+      .line_start_sample     (line_start_sample),
       .line_table_start      (line_table_start),
       .line_table_stop       (line_table_stop),
       .line_thr_valid        (line_thr_valid),
       .line_thr_gain         (line_thr_gain),
       .line_resid_amp        (line_resid_amp),
+      .line_resid_decay      (line_resid_decay),
       .line_resid_valid      (line_resid_valid),
       .line_resid_first      (line_resid_first),
       .line_resid_last       (line_resid_last),
@@ -183,18 +210,25 @@ module slr_bottom
   );
 
   slr_bottom_start u_start (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .line_start_gate       (gate_start),
-      .regs_start_shift      (settings_q.shift),
-      .regs_start_blank      (settings_q.blank),
-      .surf_start_event      (surf_bottom_start),
-      .line_start_event_valid(line_start_event_valid),
-      .line_start_event_beat (line_start_event_beat),
-      .start_found           (start_found),
-      .start_lane            (start_lane),
-      .start_bin             (start_bin),
-      .start_region          (start_region)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .line_start_gate         (gate_start),
+      .regs_start_shift        (settings_q.shift),
+      .regs_start_blank        (settings_q.blank),
+      .regs_start_offset       (settings_q.lane_offset),
+      .regs_start_tail_weight  (settings_q.tail_weight),
+      .regs_start_tail_distance(settings_q.tail_distance),
+      .surf_start_event        (surf_bottom_start),
+      .line_start_event_valid  (line_start_event_valid),
+      .line_start_event_beat   (line_start_event_beat),
+      .line_start_cycle        (line_start_cycle),
+      .line_start_sample       (line_start_sample),
+      .start_found             (start_found),
+      .start_lane              (start_lane),
+      .start_bin               (start_bin),
+      .start_region            (start_region),
+      .start_phase_ready       (start_phase_ready),
+      .start_phase             (start_phase)
   );
 
   // --------------------------------------------------------------------------
@@ -204,10 +238,10 @@ module slr_bottom
   // The stream counts beats from the start beat, so the reader subtracts
   // only the start slot from a bin. A full start bin as the origin gave the
   // reader's address path a wide subtractor.
-  assign table_origin = GATE_BIN_W'(start_bin[SLOT_W-1:0]);
+  assign table_origin = TABLE_BIN_W'(start_bin[SLOT_W-1:0]);
 
   slr_table_rd #(
-      .BIN_W(GATE_BIN_W)
+      .BIN_W(TABLE_BIN_W)
   ) u_table (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -217,8 +251,8 @@ module slr_bottom
       .stream_step_log2 (settings_q.decay_step),
       .stream_first_beat('0),
       .stream_stop      (line_table_stop),
-      .stream_valid     (table_resid_valid),
-      .stream_value     (table_resid_decay),
+      .stream_valid     (table_line_valid),
+      .stream_value     (table_line_decay),
       .sw_req           (regs_bottom_table_req.req),
       .sw_we            (regs_bottom_table_req.we),
       .sw_addr          (regs_bottom_table_req.addr),
@@ -251,7 +285,7 @@ module slr_bottom
       .line_resid_beat       (line_resid_beat),
       .line_resid_sample     (line_resid_sample),
       .line_resid_amp        (line_resid_amp),
-      .table_resid_decay     (table_resid_decay),
+      .line_resid_decay      (line_resid_decay),
       .start_resid_found     (start_found),
       .start_resid_bin       (start_bin),
       .start_resid_region    (start_region),

@@ -1,48 +1,84 @@
 // ============================================================================
-// slr_bottom_line.sv : green lane delay line, start amplitude, decay stream
+// slr_bottom_line.sv : delay line, amplitudes and the phase-moved decay
 // ============================================================================
 
 module slr_bottom_line
   import slr_pkg::*;
   import slr_bottom_pkg::*;
 (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic                                mfilt_line_valid,
-    input  logic                                mfilt_line_first,
-    input  logic                                mfilt_line_last,
-    input  logic [BEAT_SAMPLES-1:0][FILT_W-1:0] mfilt_line_sample,
-    input  logic [BEAT_SAMPLES-1:0][GAIN_W-1:0] mfilt_line_gain,
-    input  logic                                start_line_found,
-    input  logic [  GATE_BIN_W-1:0]             start_line_bin,
-    output logic                                line_start_event_valid,
-    output logic [ GATE_BEAT_W-1:0]             line_start_event_beat,
-    output logic                                line_table_start,
-    output logic                                line_table_stop,
-    output logic                                line_thr_valid,
-    output logic [BEAT_SAMPLES-1:0][GAIN_W-1:0] line_thr_gain,
-    output logic [BEAT_SAMPLES-1:0][ AMP_W-1:0] line_resid_amp,
-    output logic                                line_resid_valid,
-    output logic                                line_resid_first,
-    output logic                                line_resid_last,
-    output logic [ GATE_BEAT_W-1:0]             line_resid_beat,
-    output logic [BEAT_SAMPLES-1:0][FILT_W-1:0] line_resid_sample
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic                                        mfilt_line_valid,
+    input  logic                                        mfilt_line_first,
+    input  logic                                        mfilt_line_last,
+    input  logic        [BEAT_SAMPLES-1:0][ FILT_W-1:0] mfilt_line_sample,
+    input  logic        [BEAT_SAMPLES-1:0][ GAIN_W-1:0] mfilt_line_gain,
+    input  logic        [BEAT_SAMPLES-1:0][ FILT_W-1:0] mfilt_line_nir,
+    input  decay_mode_t                                 regs_line_mode,
+    input  logic                                        start_line_found,
+    input  logic        [  GATE_BIN_W-1:0]              start_line_bin,
+    input  logic        [    REGION_W-1:0]              start_line_region,
+    input  phase_t                                      start_line_phase,
+    input  logic        [BEAT_SAMPLES-1:0][TABLE_W-1:0] table_line_decay,
+    output logic                                        line_start_event_valid,
+    output logic        [ GATE_BEAT_W-1:0]              line_start_event_beat,
+    output logic        [GATE_CYCLE_W-1:0]              line_start_cycle,
+    output fit_sample_t                                 line_start_sample,
+    output logic                                        line_table_start,
+    output logic                                        line_table_stop,
+    output logic                                        line_thr_valid,
+    output logic        [BEAT_SAMPLES-1:0][ GAIN_W-1:0] line_thr_gain,
+    output logic        [BEAT_SAMPLES-1:0][  AMP_W-1:0] line_resid_amp,
+    output logic        [BEAT_SAMPLES-1:0][TABLE_W-1:0] line_resid_decay,
+    output logic                                        line_resid_valid,
+    output logic                                        line_resid_first,
+    output logic                                        line_resid_last,
+    output logic        [ GATE_BEAT_W-1:0]              line_resid_beat,
+    output logic        [BEAT_SAMPLES-1:0][ FILT_W-1:0] line_resid_sample
 );
 
   localparam logic [GATE_CYCLE_W-1:0] GATE_CYCLE_MAX = '1;
 
-  logic        [  LINE_BEATS-1:0]            valid_q;
-  line_beat_t  [  LINE_BEATS-1:0]            beat_q;
-  line_beat_t                                beat_in;
-  logic        [GATE_CYCLE_W-1:0]            gate_cycle_q;
-  logic        [ GATE_BEAT_W-1:0]            stream_beat;
-  logic        [      SLOT_W-1:0]            start_slot;
-  logic signed [      FILT_W-1:0]            start_sample;
+  // Decay of one bin with its steps to both neighbours
+  typedef struct packed {
+    logic [TABLE_W-1:0]             decay;
+    logic                           move;
+    logic                           after_blank;
+    logic signed [DECAY_DIFF_W-1:0] step_previous;
+    logic signed [DECAY_DIFF_W-1:0] step_next;
+  } decay_bin_t;
 
-  // One copy of the start amplitude per bin, so a bit of it drives the
-  // multipliers of one bin only. dont_touch keeps the copies apart.
+  logic        [  LINE_BEATS-1:0]                               valid_q;
+  line_beat_t  [  LINE_BEATS-1:0]                               beat_q;
+  line_beat_t                                                   beat_in;
+  logic        [GATE_CYCLE_W-1:0]                               gate_cycle_q;
+  logic        [ GATE_BEAT_W-1:0]                               stream_beat;
+  logic        [      SLOT_W-1:0]                               start_slot;
+  logic signed [      FILT_W-1:0]                               start_sample;
+  logic        [    FIT_AGES-1:0][BEAT_SAMPLES-1:0][FILT_W-1:0] nir_q;
+  logic        [    REGION_W-1:0]                               ref_bin;
+  logic        [ GATE_BEAT_W-1:0]                               ref_tap_beat;
+  logic signed [      FILT_W-1:0]                               ref_sample;
+  logic                                                         ref_take;
+  logic        [       AMP_W-1:0]                               start_amp;
+  logic        [       AMP_W-1:0]                               amp_q;
+  logic        [       AMP_W-1:0]                               ref_amp_q;
+
+  logic        [BEAT_SAMPLES-1:0][     TABLE_W-1:0]             held_q;
+  logic        [     TABLE_W-1:0]                               held_last_q;
+  logic        [ GATE_BEAT_W-1:0]                               decay_beat;
+  decay_bin_t  [BEAT_SAMPLES-1:0]                               decay_next;
+  decay_bin_t  [BEAT_SAMPLES-1:0]                               decay_s1;
+  logic        [BEAT_SAMPLES-1:0][DECAY_MOVE_W-1:0]             move_next;
+  logic        [BEAT_SAMPLES-1:0][DECAY_MOVE_W-1:0]             move_s2;
+  logic        [BEAT_SAMPLES-1:0][     TABLE_W-1:0]             decay_s2;
+  logic        [BEAT_SAMPLES-1:0]                               after_blank_s2;
+
+  // One copy of the amplitude per bin, so a bit of it drives the multipliers
+  // of one bin only. dont_touch keeps the copies apart.
   (* dont_touch = "true" *)
-  logic        [BEAT_SAMPLES-1:0][AMP_W-1:0] amp_q;
+  logic        [BEAT_SAMPLES-1:0][       AMP_W-1:0]             resid_amp_q;
+  logic        [BEAT_SAMPLES-1:0][     TABLE_W-1:0]             resid_decay_q;
 
   // --------------------------------------------------------------------------
   // Line
@@ -74,6 +110,18 @@ module slr_bottom_line
     end
   end
 
+  // NIR samples, only as far as the start fit reads
+  always_ff @(posedge clk) begin
+    if (mfilt_line_valid) begin
+      nir_q[0] <= mfilt_line_nir;
+    end
+    for (int age = 2; age <= FIT_AGES; age++) begin
+      if (valid_q[age-2]) begin
+        nir_q[age-1] <= nir_q[age-2];
+      end
+    end
+  end
+
   // Cycles since the gate's first beat, so the beat of age a is beat
   // gate_cycle_q - a
   always_ff @(posedge clk or negedge rst_n) begin
@@ -92,6 +140,16 @@ module slr_bottom_line
 
   assign line_start_event_valid = valid_q[EVENT_AGE-1];
   assign line_start_event_beat = GATE_BEAT_W'(gate_cycle_q - GATE_CYCLE_W'(EVENT_AGE));
+  assign line_start_cycle = gate_cycle_q;
+
+  always_comb begin
+    line_start_sample[0][LANE_GREEN] = mfilt_line_sample;
+    line_start_sample[0][LANE_NIR]   = mfilt_line_nir;
+    for (int age = 1; age <= FIT_AGES; age++) begin
+      line_start_sample[age][LANE_GREEN] = beat_q[age-1].sample;
+      line_start_sample[age][LANE_NIR]   = nir_q[age-1];
+    end
+  end
 
   assign line_thr_valid = valid_q[THRESHOLD_AGE-1];
   assign line_thr_gain = beat_q[THRESHOLD_AGE-1].gain;
@@ -103,27 +161,132 @@ module slr_bottom_line
   assign line_resid_sample = beat_q[LINE_BEATS-1].sample;
 
   // --------------------------------------------------------------------------
-  // Start amplitude and decay stream
+  // Start and reference amplitudes, decay stream
   // --------------------------------------------------------------------------
 
   // The stream starts when the start beat passes the stream tap, so the
-  // first decay values meet it at the end of the line.
+  // first decay values meet it at DECAY_AGE.
   assign stream_beat = GATE_BEAT_W'(gate_cycle_q - GATE_CYCLE_W'(STREAM_AGE));
   assign start_slot = start_line_bin[SLOT_W-1:0];
   assign start_sample = signed'(beat_q[STREAM_AGE-1].sample[start_slot]);
+  assign start_amp = (start_sample < 0) ? '0 : AMP_W'(start_sample);
 
   assign line_table_start = valid_q[STREAM_AGE-1] && start_line_found
                             && stream_beat == start_line_bin[GATE_BIN_W-1:SLOT_W];
   assign line_table_stop = line_resid_valid && line_resid_last;
 
+  // The reference bin s + BOT_BLANK passes the tap after the start beat. A
+  // bin beyond the gate never does, and its amplitude stays 0.
+  assign ref_bin = start_line_region - 1'b1;
+  assign ref_tap_beat = GATE_BEAT_W'(gate_cycle_q - GATE_CYCLE_W'(REF_AGE));
+  assign ref_sample = signed'(beat_q[REF_AGE-1].sample[ref_bin[SLOT_W-1:0]]);
+  assign ref_take = regs_line_mode.ref_level && valid_q[REF_AGE-1] && start_line_found
+                    && ref_bin < REGION_W'(GATE_SAMPLES)
+                    && ref_tap_beat == ref_bin[GATE_BIN_W-1:SLOT_W];
+
   always_ff @(posedge clk) begin
     if (line_table_start) begin
-      for (int slot = 0; slot < BEAT_SAMPLES; slot++) begin
-        amp_q[slot] <= (start_sample < 0) ? '0 : AMP_W'(start_sample);
+      amp_q <= start_amp;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (line_table_start) begin
+      ref_amp_q <= regs_line_mode.ref_level ? '0 : start_amp;
+    end else if (ref_take) begin
+      ref_amp_q <= (ref_sample < 0) ? '0 : AMP_W'(ref_sample);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Decay stage 1: neighbours
+  // --------------------------------------------------------------------------
+
+  // The stream is held one beat, so the bin after a beat's last bin is on
+  // the stream. The blanking's last bin takes itself as the bin after it.
+  always_ff @(posedge clk) begin
+    if (valid_q[DECAY_AGE-1]) begin
+      held_q      <= table_line_decay;
+      held_last_q <= held_q[BEAT_SAMPLES-1];
+    end
+  end
+
+  assign decay_beat = GATE_BEAT_W'(gate_cycle_q - GATE_CYCLE_W'(DECAY_AGE + 1));
+
+  always_comb begin
+    for (int slot = 0; slot < BEAT_SAMPLES; slot++) begin
+      logic [REGION_W-1:0] bin;
+      logic [ TABLE_W-1:0] previous;
+      logic [ TABLE_W-1:0] next;
+      logic                past_start;
+      bin = REGION_W'({decay_beat, SLOT_W'(slot)});
+      past_start = start_line_found && bin > REGION_W'(start_line_bin);
+      previous = (slot == 0) ? held_last_q : held_q[(slot+BEAT_SAMPLES-1)%BEAT_SAMPLES];
+      next = (slot == BEAT_SAMPLES - 1) ? table_line_decay[0] : held_q[(slot+1)%BEAT_SAMPLES];
+      if (bin + 1'b1 == start_line_region) begin
+        next = held_q[slot];
+      end
+      decay_next[slot].decay = held_q[slot];
+      decay_next[slot].move = regs_line_mode.phase && past_start && bin < start_line_region;
+      decay_next[slot].after_blank = bin >= start_line_region;
+      decay_next[slot].step_previous = signed'(DECAY_DIFF_W'(previous))
+                                       - signed'(DECAY_DIFF_W'(held_q[slot]));
+      decay_next[slot].step_next = signed'(DECAY_DIFF_W'(next))
+                                   - signed'(DECAY_DIFF_W'(held_q[slot]));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_q[DECAY_AGE]) begin
+      decay_s1 <= decay_next;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Decay stage 2: |p| times the step to the neighbour
+  // --------------------------------------------------------------------------
+
+  // A positive phase moves toward the bin before, a negative one toward the
+  // bin after
+  always_comb begin
+    for (int slot = 0; slot < BEAT_SAMPLES; slot++) begin
+      logic signed [DECAY_DIFF_W-1:0] step;
+      step = start_line_phase.negative ? decay_s1[slot].step_next : decay_s1[slot].step_previous;
+      move_next[slot] = '0;
+      if (decay_s1[slot].move) begin
+        move_next[slot] = DECAY_MOVE_W'(step)
+                          * signed'(DECAY_MOVE_W'({1'b0, start_line_phase.magnitude}));
       end
     end
   end
 
-  assign line_resid_amp = amp_q;
+  always_ff @(posedge clk) begin
+    if (valid_q[DECAY_AGE+1]) begin
+      move_s2 <= move_next;
+      for (int slot = 0; slot < BEAT_SAMPLES; slot++) begin
+        decay_s2[slot]       <= decay_s1[slot].decay;
+        after_blank_s2[slot] <= decay_s1[slot].after_blank;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Decay stage 3: E = D + floor(|p| x step / 256), amplitude per bin
+  // --------------------------------------------------------------------------
+
+  // E lies between a bin's value and its neighbour's, so it fits the table
+  // width. Bins past the blanking take the reference amplitude.
+  always_ff @(posedge clk) begin
+    if (valid_q[DECAY_AGE+2]) begin
+      for (int slot = 0; slot < BEAT_SAMPLES; slot++) begin
+        resid_decay_q[slot] <= TABLE_W'(signed'(DECAY_MOVE_W'(decay_s2[slot]))
+                                        + (signed'(move_s2[slot]) >>> FRAC_W));
+        resid_amp_q[slot] <= after_blank_s2[slot] ? ref_amp_q : amp_q;
+      end
+    end
+  end
+
+  assign line_resid_amp   = resid_amp_q;
+  assign line_resid_decay = resid_decay_q;
 
 endmodule

@@ -39,17 +39,48 @@ package slr_bottom_pkg;
   // verilog_format: on
 
   // --------------------------------------------------------------------------
+  // Start phase
+  // --------------------------------------------------------------------------
+
+  // The start unit repeats the surface fit of both lanes from the line, so
+  // the phase is known inside the blanking. The fit reads from bin m - 1, at
+  // most the window and one bin before the decision bin, to the green tail
+  // bin, at most 31 bins after it.
+
+  // verilog_format: off
+  localparam int unsigned FIT_REACH_BEATS = SURF_WINDOW_MAX / BEAT_SAMPLES;
+  localparam int unsigned TAIL_REACH_BEATS = (BEAT_SAMPLES - 1 + (1 << TAIL_DISTANCE_W) - 1)
+                                             / BEAT_SAMPLES;
+  localparam int unsigned FIT_AGES         = SURF_START_LATENCY + FIT_REACH_BEATS;
+  localparam int unsigned FIT_STAGES       = 3;
+  localparam int unsigned FIT_DIV_LATENCY  = FRAC_W + 1;
+  localparam int unsigned PHASE_STAGES     = 1;
+  localparam int unsigned PHASE_LATENCY    = FIT_STAGES + FIT_DIV_LATENCY + PHASE_STAGES;
+  // verilog_format: on
+
+  // --------------------------------------------------------------------------
   // Delay line
   // --------------------------------------------------------------------------
 
   // A beat has age a in the a-th cycle after the one it was on the input in,
-  // and the line holds ages 1 to LINE_BEATS.
+  // and the line holds ages 1 to LINE_BEATS. The decay stream meets a beat at
+  // DECAY_AGE, is held one beat so that both neighbours of every bin are
+  // present, and is moved by the phase in DECAY_STAGES more. The phase is
+  // read in the second of them, PHASE_AGE at the latest.
 
   // verilog_format: off
   localparam int unsigned EVENT_AGE     = SURF_START_LATENCY;
-  localparam int unsigned STREAM_AGE    = SURF_START_LATENCY + START_EVENT_LATENCY
+  localparam int unsigned START_AGE     = SURF_START_LATENCY + START_EVENT_LATENCY
                                           + START_REACH_BEATS;
-  localparam int unsigned LINE_BEATS    = STREAM_AGE + TABLE_LATENCY;
+  localparam int unsigned PHASE_AGE     = SURF_START_LATENCY + START_REACH_BEATS + PHASE_LATENCY;
+  localparam int unsigned DECAY_STAGES  = 3;
+  localparam int unsigned PHASE_READ_STAGE = 2;
+  localparam int unsigned STREAM_AGE    = (START_AGE + TABLE_LATENCY + PHASE_READ_STAGE
+                                           >= PHASE_AGE) ? START_AGE
+                                          : PHASE_AGE - PHASE_READ_STAGE - TABLE_LATENCY;
+  localparam int unsigned REF_AGE       = STREAM_AGE + 1;
+  localparam int unsigned DECAY_AGE     = STREAM_AGE + TABLE_LATENCY;
+  localparam int unsigned LINE_BEATS    = DECAY_AGE + 1 + DECAY_STAGES;
   localparam int unsigned PRODUCT_STAGES = 3;
   localparam int unsigned RESIDUAL_AGE  = LINE_BEATS + PRODUCT_STAGES;
   localparam int unsigned THRESHOLD_AGE = RESIDUAL_AGE - THRESHOLD_STAGES;
@@ -69,7 +100,6 @@ package slr_bottom_pkg;
   localparam int unsigned TERM_STAGES     = 2;
   localparam int unsigned LIST_STAGES     = 1;
   localparam int unsigned SELECT_STAGES   = 2;
-  localparam int unsigned FIT_DIV_LATENCY = FRAC_W + 1;
   localparam int unsigned RESULT_STAGES   = 2;
   localparam int unsigned BOTTOM_LATENCY  = LINE_BEATS + RESIDUAL_STAGES + TRACK_STAGES
                                             + CLOSE_STAGES + TERM_STAGES + LIST_STAGES
@@ -105,6 +135,15 @@ package slr_bottom_pkg;
   localparam int unsigned FIT_DIVIDEND_W  = NUM_MAG_W + FRAC_W;
   localparam int unsigned FIT_DIVISOR_W   = DEN_HALF_W;
   localparam int unsigned FRAC_LIMIT      = 128;
+  localparam int unsigned GREEN_FRAC_LIMIT = 255;
+  localparam int unsigned PHASE_LIMIT     = 255;
+  localparam int unsigned SURF_NUM_W      = FILT_W + 2;
+  localparam int unsigned SURF_DIVIDEND_W = FILT_W + 1 + FRAC_W;
+  localparam int unsigned SURF_DIVISOR_W  = FILT_W + 2;
+  localparam int unsigned TAIL_W          = FILT_W + TAIL_WEIGHT_W + 1;
+  localparam int unsigned PHASE_SUM_W     = POS_W + 2;
+  localparam int unsigned DECAY_DIFF_W    = TABLE_W + 1;
+  localparam int unsigned DECAY_MOVE_W    = DECAY_DIFF_W + FRAC_W + 1;
   // verilog_format: on
 
   // --------------------------------------------------------------------------
@@ -191,5 +230,14 @@ package slr_bottom_pkg;
     logic [NUM_MAG_W-1:0]   num_mag;
     logic [DEN_HALF_W-2:0]  den_half;
   } entry_t;
+
+  // Samples of both lanes at ages 0 to FIT_AGES, as the start fit reads them
+  typedef logic [FIT_AGES:0][NUM_LANES-1:0][BEAT_SAMPLES-1:0][FILT_W-1:0] fit_sample_t;
+
+  // Phase of the start, |p| and the sign of p
+  typedef struct packed {
+    logic              negative;
+    logic [FRAC_W-1:0] magnitude;
+  } phase_t;
 
 endpackage

@@ -14,7 +14,7 @@ module slr_bottom_resid
     input  logic        [ GATE_BEAT_W-1:0]                  line_resid_beat,
     input  logic        [BEAT_SAMPLES-1:0][     FILT_W-1:0] line_resid_sample,
     input  logic        [BEAT_SAMPLES-1:0][      AMP_W-1:0] line_resid_amp,
-    input  logic        [BEAT_SAMPLES-1:0][    TABLE_W-1:0] table_resid_decay,
+    input  logic        [BEAT_SAMPLES-1:0][    TABLE_W-1:0] line_resid_decay,
     input  logic                                            start_resid_found,
     input  logic        [  GATE_BIN_W-1:0]                  start_resid_bin,
     input  logic        [    REGION_W-1:0]                  start_resid_region,
@@ -116,7 +116,7 @@ module slr_bottom_resid
       for (int slot = 0; slot < BEAT_SAMPLES; slot++) begin
         for (int slice = 0; slice < AMP_SLICES; slice++) begin
           slice_prod_s1[slot][slice] <= SLICE_PROD_W'(amp_slice[slot][slice])
-                                        * SLICE_PROD_W'(table_resid_decay[slot]);
+                                        * SLICE_PROD_W'(line_resid_decay[slot]);
         end
       end
     end

@@ -1,23 +1,30 @@
 // ============================================================================
-// slr_bottom_start.sv : start bin and start lane of the bottom search
+// slr_bottom_start.sv : start bin, start lane and start phase
 // ============================================================================
 
 module slr_bottom_start
   import slr_pkg::*;
   import slr_bottom_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           line_start_gate,
-    input  logic signed [SHIFT_BINS_W-1:0] regs_start_shift,
-    input  logic        [     BLANK_W-1:0] regs_start_blank,
-    input  surf_start_t [   NUM_LANES-1:0] surf_start_event,
-    input  logic                           line_start_event_valid,
-    input  logic        [ GATE_BEAT_W-1:0] line_start_event_beat,
-    output logic                           start_found,
-    output logic        [  LANE_IDX_W-1:0] start_lane,
-    output logic        [  GATE_BIN_W-1:0] start_bin,
-    output logic        [    REGION_W-1:0] start_region
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic                                            line_start_gate,
+    input  logic signed [   SHIFT_BINS_W-1:0]               regs_start_shift,
+    input  logic        [        BLANK_W-1:0]               regs_start_blank,
+    input  logic        [      NUM_LANES-1:0][OFFSET_W-1:0] regs_start_offset,
+    input  logic        [  TAIL_WEIGHT_W-1:0]               regs_start_tail_weight,
+    input  logic        [TAIL_DISTANCE_W-1:0]               regs_start_tail_distance,
+    input  surf_start_t [      NUM_LANES-1:0]               surf_start_event,
+    input  logic                                            line_start_event_valid,
+    input  logic        [    GATE_BEAT_W-1:0]               line_start_event_beat,
+    input  logic        [   GATE_CYCLE_W-1:0]               line_start_cycle,
+    input  fit_sample_t                                     line_start_sample,
+    output logic                                            start_found,
+    output logic        [     LANE_IDX_W-1:0]               start_lane,
+    output logic        [     GATE_BIN_W-1:0]               start_bin,
+    output logic        [       REGION_W-1:0]               start_region,
+    output logic                                            start_phase_ready,
+    output phase_t                                          start_phase
 );
 
   localparam int unsigned LIMIT_W = GATE_BIN_W + 1;
@@ -25,27 +32,90 @@ module slr_bottom_start
   localparam logic [LIMIT_W-1:0] LIMIT_LAST = LIMIT_W'(GATE_SAMPLES - 1);
   localparam logic [GATE_BEAT_W-1:0] LAST_BEAT = GATE_BEAT_W'(GATE_BEATS - 1);
   localparam logic signed [START_SUM_W-1:0] SUM_LAST = START_SUM_W'(GATE_SAMPLES - 1);
+  localparam int unsigned AGE_W = GATE_CYCLE_W + 1;
+  localparam int unsigned TAIL_BIN_W = GATE_BIN_W + 1;
+  localparam logic [TAIL_BIN_W-1:0] TAIL_BIN_LAST = TAIL_BIN_W'(GATE_SAMPLES - 1);
+  localparam logic signed [PHASE_SUM_W-1:0] POS_HIGH = PHASE_SUM_W'((1 << POS_W) - 1);
+  localparam logic signed [PHASE_SUM_W-1:0] PHASE_HIGH = PHASE_SUM_W'(PHASE_LIMIT);
+  localparam logic signed [PHASE_SUM_W-1:0] PHASE_LOW = -PHASE_SUM_W'(PHASE_LIMIT);
 
-  logic                                          green_seen_q;
-  logic        [ GATE_BIN_W-1:0]                 green_bin_q;
-  logic        [ GATE_BIN_W-1:0]                 green_decision_q;
-  logic                                          found_q;
-  logic        [ LANE_IDX_W-1:0]                 lane_q;
-  logic        [ GATE_BIN_W-1:0]                 bin_q;
-  logic        [   REGION_W-1:0]                 region_q;
+  if (TAIL_REACH_BEATS > SURF_START_LATENCY) begin : g_bad_tail_reach
+    $error("slr_bottom_start: the green tail bin can arrive after the pulse");
+  end
 
-  logic        [  NUM_LANES-1:0]                 pulse;
-  logic        [  NUM_LANES-1:0][GATE_BIN_W-1:0] pulse_bin;
-  logic        [  NUM_LANES-1:0][GATE_BIN_W-1:0] pulse_decision;
-  logic                                          green_seen;
-  logic        [ GATE_BIN_W-1:0]                 green_bin;
-  logic        [ GATE_BIN_W-1:0]                 green_decision;
-  logic        [    LIMIT_W-1:0]                 green_wait_end;
-  logic        [GATE_BEAT_W-1:0]                 green_limit_beat;
-  logic signed [START_SUM_W-1:0]                 nir_sum;
-  logic        [ GATE_BIN_W-1:0]                 nir_start;
-  logic                                          take_nir;
-  logic                                          take_green;
+  if (GREEN_FRAC_LIMIT != (1 << FRAC_W) - 1) begin : g_bad_green_limit
+    $error("slr_bottom_start: the green fraction limit is the divider's saturation");
+  end
+
+  // Fit of one lane, from its samples to the divider
+  typedef struct packed {
+    logic                     inner;
+    logic signed [FILT_W-1:0] left;
+    logic signed [FILT_W-1:0] peak;
+    logic signed [FILT_W-1:0] right;
+    logic signed [FILT_W-1:0] tail;
+    logic [GATE_BIN_W-1:0]    bin;
+    logic [GATE_BIN_W-1:0]    start;
+  } fit_samples_t;
+
+  typedef struct packed {
+    logic                             inner;
+    logic signed [TAIL_W-1:0]         tail_product;
+    logic signed [SURF_NUM_W-1:0]     difference;
+    logic signed [SURF_DIVISOR_W-1:0] den_half;
+    logic signed [PHASE_SUM_W-1:0]    base;
+    logic signed [PHASE_SUM_W-1:0]    origin;
+  } fit_terms_t;
+
+  // Phase offsets from the position base, for a position that is inside,
+  // below and above its range
+  typedef struct packed {
+    logic                          use_fit;
+    logic                          negative;
+    logic [SURF_DIVIDEND_W-1:0]    dividend;
+    logic [SURF_DIVISOR_W-1:0]     divisor;
+    logic signed [PHASE_SUM_W-1:0] base;
+    logic signed [PHASE_SUM_W-1:0] phase_base;
+    logic signed [PHASE_SUM_W-1:0] phase_low;
+    logic signed [PHASE_SUM_W-1:0] phase_high;
+  } fit_operands_t;
+
+  logic                                            green_seen_q;
+  logic          [ GATE_BIN_W-1:0]                 green_bin_q;
+  logic          [ GATE_BIN_W-1:0]                 green_decision_q;
+  logic                                            found_q;
+  logic          [ LANE_IDX_W-1:0]                 lane_q;
+  logic          [ GATE_BIN_W-1:0]                 bin_q;
+  logic          [   REGION_W-1:0]                 region_q;
+
+  logic          [  NUM_LANES-1:0]                 pulse;
+  logic          [  NUM_LANES-1:0][GATE_BIN_W-1:0] pulse_bin;
+  logic          [  NUM_LANES-1:0][GATE_BIN_W-1:0] pulse_decision;
+  logic                                            green_seen;
+  logic          [ GATE_BIN_W-1:0]                 green_bin;
+  logic          [ GATE_BIN_W-1:0]                 green_decision;
+  logic          [    LIMIT_W-1:0]                 green_wait_end;
+  logic          [GATE_BEAT_W-1:0]                 green_limit_beat;
+  logic signed   [START_SUM_W-1:0]                 nir_sum;
+  logic          [ GATE_BIN_W-1:0]                 nir_start;
+  logic                                            take_nir;
+  logic                                            take_green;
+
+  logic          [  NUM_LANES-1:0][GATE_BIN_W-1:0] lane_start;
+  logic          [  NUM_LANES-1:0]                 fit_valid_s1;
+  logic          [  NUM_LANES-1:0]                 fit_valid_s2;
+  logic          [  NUM_LANES-1:0]                 fit_valid_s3;
+  fit_samples_t  [  NUM_LANES-1:0]                 fit_samples_next;
+  fit_samples_t  [  NUM_LANES-1:0]                 fit_samples_s1;
+  fit_terms_t    [  NUM_LANES-1:0]                 fit_terms_next;
+  fit_terms_t    [  NUM_LANES-1:0]                 fit_terms_s2;
+  fit_operands_t [  NUM_LANES-1:0]                 fit_operands_next;
+  fit_operands_t [  NUM_LANES-1:0]                 fit_operands_s3;
+  logic          [  NUM_LANES-1:0]                 div_out_valid;
+  logic          [  NUM_LANES-1:0][    FRAC_W-1:0] div_out_quotient;
+  logic          [  NUM_LANES-1:0]                 phase_ready_q;
+  phase_t        [  NUM_LANES-1:0]                 phase_next;
+  phase_t        [  NUM_LANES-1:0]                 phase_q;
 
   // --------------------------------------------------------------------------
   // Start rule
@@ -121,9 +191,231 @@ module slr_bottom_start
     end
   end
 
-  assign start_found  = found_q;
-  assign start_lane   = lane_q;
-  assign start_bin    = bin_q;
-  assign start_region = region_q;
+  // --------------------------------------------------------------------------
+  // Start phase, stage 1: fit samples
+  // --------------------------------------------------------------------------
+
+  // The surface fit is repeated for both lanes at their pulses, from the
+  // samples in the line, because the surface unit fits only after the gate.
+  // The phase of the lane that becomes the start lane is used.
+  function automatic logic signed [FILT_W-1:0] line_sample(
+      input fit_sample_t sample, input logic [GATE_CYCLE_W-1:0] cycle, input int unsigned lane,
+      input logic [TAIL_BIN_W-1:0] bin);
+    logic [AGE_W-1:0] age;
+    logic signed [FILT_W-1:0] value;
+    age   = AGE_W'(cycle) - AGE_W'(bin[TAIL_BIN_W-1:SLOT_W]);
+    value = '0;
+    for (int tap = 0; tap <= FIT_AGES; tap++) begin
+      if (age == AGE_W'(tap)) begin
+        value = signed'(sample[tap][lane][bin[SLOT_W-1:0]]);
+      end
+    end
+    return value;
+  endfunction
+
+  assign lane_start[LANE_GREEN] = pulse_bin[LANE_GREEN];
+  assign lane_start[LANE_NIR]   = nir_start;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      logic [TAIL_BIN_W-1:0] bin;
+      logic [TAIL_BIN_W-1:0] tail_bin;
+      bin = TAIL_BIN_W'(pulse_bin[lane]);
+      tail_bin = bin + TAIL_BIN_W'(regs_start_tail_distance);
+      fit_samples_next[lane].inner = pulse_bin[lane] != '0
+                                     && pulse_bin[lane] != GATE_BIN_W'(GATE_SAMPLES - 1);
+      fit_samples_next[lane].left =
+          line_sample(line_start_sample, line_start_cycle, lane, bin - 1'b1);
+      fit_samples_next[lane].peak = line_sample(line_start_sample, line_start_cycle, lane, bin);
+      fit_samples_next[lane].right =
+          line_sample(line_start_sample, line_start_cycle, lane, bin + 1'b1);
+      fit_samples_next[lane].tail = '0;
+      if (lane == LANE_GREEN && tail_bin <= TAIL_BIN_LAST) begin
+        fit_samples_next[lane].tail =
+            line_sample(line_start_sample, line_start_cycle, lane, tail_bin);
+      end
+      fit_samples_next[lane].bin   = pulse_bin[lane];
+      fit_samples_next[lane].start = lane_start[lane];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fit_valid_s1 <= '0;
+      fit_valid_s2 <= '0;
+      fit_valid_s3 <= '0;
+    end else begin
+      fit_valid_s1 <= pulse;
+      fit_valid_s2 <= fit_valid_s1;
+      fit_valid_s3 <= fit_valid_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (pulse[lane]) begin
+        fit_samples_s1[lane] <= fit_samples_next[lane];
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 2: tail product, parabola terms, position base
+  // --------------------------------------------------------------------------
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      fit_terms_next[lane].inner = fit_samples_s1[lane].inner;
+      fit_terms_next[lane].tail_product = TAIL_W'(signed'({1'b0, regs_start_tail_weight}))
+                                          * TAIL_W'(fit_samples_s1[lane].tail);
+      fit_terms_next[lane].difference = SURF_NUM_W'(fit_samples_s1[lane].right)
+                                        - SURF_NUM_W'(fit_samples_s1[lane].left);
+      fit_terms_next[lane].den_half = (SURF_DIVISOR_W'(fit_samples_s1[lane].peak) <<< 1)
+                                      - SURF_DIVISOR_W'(fit_samples_s1[lane].left)
+                                      - SURF_DIVISOR_W'(fit_samples_s1[lane].right);
+      fit_terms_next[lane].base = signed'(PHASE_SUM_W'({fit_samples_s1[lane].bin, FRAC_W'(0)}))
+                                  + PHASE_SUM_W'(signed'(regs_start_offset[lane]));
+      fit_terms_next[lane].origin = signed'(PHASE_SUM_W'({fit_samples_s1[lane].start, FRAC_W'(0)}))
+                                    + PHASE_SUM_W'(signed'(regs_start_offset[LANE_GREEN]));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (fit_valid_s1[lane]) begin
+        fit_terms_s2[lane] <= fit_terms_next[lane];
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 3: divider operands and phase offsets
+  // --------------------------------------------------------------------------
+
+  // The numerator and its negation are formed side by side, so the stage
+  // holds one add. A lane without a fit divides 0 by 0 and drops the
+  // quotient.
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      logic signed [SURF_NUM_W-1:0] tail_term;
+      logic signed [SURF_NUM_W-1:0] num;
+      logic signed [SURF_NUM_W-1:0] num_negated;
+      tail_term = SURF_NUM_W'(fit_terms_s2[lane].tail_product >>> TAIL_WEIGHT_W);
+      num = fit_terms_s2[lane].difference - tail_term;
+      num_negated = tail_term - fit_terms_s2[lane].difference;
+      fit_operands_next[lane].use_fit = fit_terms_s2[lane].inner && fit_terms_s2[lane].den_half > 0;
+      fit_operands_next[lane].negative = num < 0;
+      fit_operands_next[lane].dividend = '0;
+      fit_operands_next[lane].divisor = '0;
+      if (fit_operands_next[lane].use_fit) begin
+        fit_operands_next[lane].dividend = {
+          (FILT_W + 1)'(fit_operands_next[lane].negative ? num_negated : num), FRAC_W'(0)
+        };
+        fit_operands_next[lane].divisor = {fit_terms_s2[lane].den_half[SURF_DIVISOR_W-2:0], 1'b0};
+      end
+      fit_operands_next[lane].base = fit_terms_s2[lane].base;
+      fit_operands_next[lane].phase_base = fit_terms_s2[lane].base - fit_terms_s2[lane].origin;
+      fit_operands_next[lane].phase_low = -fit_terms_s2[lane].origin;
+      fit_operands_next[lane].phase_high = POS_HIGH - fit_terms_s2[lane].origin;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (fit_valid_s2[lane]) begin
+        fit_operands_s3[lane] <= fit_operands_next[lane];
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Divider, one per lane
+  // --------------------------------------------------------------------------
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_div
+    // The divider carries no tag here
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_tag;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    slr_div #(
+        .DIVIDEND_W(SURF_DIVIDEND_W),
+        .DIVISOR_W (SURF_DIVISOR_W),
+        .QUOTIENT_W(FRAC_W),
+        .TAG_W     (1)
+    ) u_div (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .in_valid    (fit_valid_s3[lane]),
+        .in_dividend (fit_operands_s3[lane].dividend),
+        .in_divisor  (fit_operands_s3[lane].divisor),
+        .in_tag      (1'b0),
+        .out_valid   (div_out_valid[lane]),
+        .out_quotient(div_out_quotient[lane]),
+        .out_tag     (unused_tag)
+    );
+  end
+
+  // --------------------------------------------------------------------------
+  // Phase
+  // --------------------------------------------------------------------------
+
+  // p = clamp(pos - 256 s - LANE_OFFSET_green, -255, 255), where pos is the
+  // lane's position clamped to its range
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      logic        [     FRAC_W-1:0] magnitude;
+      logic signed [PHASE_SUM_W-1:0] frac;
+      logic signed [PHASE_SUM_W-1:0] pos_sum;
+      logic signed [PHASE_SUM_W-1:0] phase_sum;
+      magnitude = div_out_quotient[lane];
+      if (lane != LANE_GREEN && magnitude > FRAC_W'(FRAC_LIMIT)) begin
+        magnitude = FRAC_W'(FRAC_LIMIT);
+      end
+      frac = '0;
+      if (fit_operands_s3[lane].use_fit) begin
+        frac = fit_operands_s3[lane].negative ? -PHASE_SUM_W'(magnitude) : PHASE_SUM_W'(magnitude);
+      end
+      pos_sum   = fit_operands_s3[lane].base + frac;
+      phase_sum = fit_operands_s3[lane].phase_base + frac;
+      if (pos_sum < 0) begin
+        phase_sum = fit_operands_s3[lane].phase_low;
+      end else if (pos_sum > POS_HIGH) begin
+        phase_sum = fit_operands_s3[lane].phase_high;
+      end
+      if (phase_sum > PHASE_HIGH) begin
+        phase_sum = PHASE_HIGH;
+      end else if (phase_sum < PHASE_LOW) begin
+        phase_sum = PHASE_LOW;
+      end
+      phase_next[lane].negative  = phase_sum < 0;
+      phase_next[lane].magnitude = FRAC_W'((phase_sum < 0) ? -phase_sum : phase_sum);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_ready_q <= '0;
+    end else if (line_start_gate) begin
+      phase_ready_q <= '0;
+    end else begin
+      phase_ready_q <= phase_ready_q | div_out_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (div_out_valid[lane]) begin
+        phase_q[lane] <= phase_next[lane];
+      end
+    end
+  end
+
+  assign start_found       = found_q;
+  assign start_lane        = lane_q;
+  assign start_bin         = bin_q;
+  assign start_region      = region_q;
+  assign start_phase_ready = found_q && phase_ready_q[lane_q];
+  assign start_phase       = phase_q[lane_q];
 
 endmodule

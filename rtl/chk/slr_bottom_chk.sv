@@ -30,7 +30,15 @@ module slr_bottom_chk
     input logic           [  LANE_IDX_W-1:0] start_lane,
     input logic           [  GATE_BIN_W-1:0] start_bin,
     input logic                              line_table_start,
-    input logic                              table_resid_valid,
+    input logic                              table_line_valid,
+    input logic                              start_phase_ready,
+    // Only the sign of the phase is checked here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input phase_t                            start_phase,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                              line_phase_valid,
+    input logic                              line_phase_mode,
+    input logic                              line_ref_take,
     input logic                              line_resid_valid,
     input logic           [ GATE_BEAT_W-1:0] line_resid_beat,
     input logic                              resid_cand_valid,
@@ -56,6 +64,7 @@ module slr_bottom_chk
   logic [  NUM_LANES-1:0][11:0] seen_decision_q;
   logic                         surf_done_q;
   int                           stream_tap_beat;
+  int                           phase_tap_beat;
   logic                         nir_wins;
   logic                         shift_ok;
   int                           start_low;
@@ -199,6 +208,7 @@ module slr_bottom_chk
     shift_ok = int'(start_bin) >= ((start_low < 0) ? 0 : start_low)
                && int'(start_bin) <= ((start_high > GATE_SAMPLES - 1) ? GATE_SAMPLES - 1 : start_high);
     stream_tap_beat = int'(gate_cycle_q) - int'(STREAM_AGE);
+    phase_tap_beat = int'(gate_cycle_q) - int'(DECAY_AGE + PHASE_READ_STAGE);
   end
 
   // The start register is seen one cycle after the pulse that decides it
@@ -243,11 +253,33 @@ module slr_bottom_chk
   assert property (@(posedge clk) disable iff (!rst_n) line_table_start |-> start_found)
   else $error("slr_bottom: decay stream without a start");
 
+  // Every searched beat met the stream, and so did the beat after it, whose
+  // first value is the last bin's neighbour
   a_stream_covers_search :
   assert property (@(posedge clk) disable iff (!rst_n)
       line_resid_valid && start_found
-      && line_resid_beat >= start_bin[GATE_BIN_W-1:SLOT_W] |-> table_resid_valid)
+      && line_resid_beat >= start_bin[GATE_BIN_W-1:SLOT_W] |-> $past(
+      table_line_valid, DECAY_STAGES + 1
+  ) && $past(
+      table_line_valid, DECAY_STAGES
+  ))
   else $error("slr_bottom: searched beat %0d without decay values", line_resid_beat);
+
+  // The start lane's phase is formed before the start beat reads it
+  a_phase_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      line_phase_valid && line_phase_mode && start_found
+      && phase_tap_beat == int'(start_bin[GATE_BIN_W-1:SLOT_W]) |-> start_phase_ready)
+  else $error("slr_bottom: start beat %0d reads the phase before it is formed", phase_tap_beat);
+
+  a_phase_sign :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_phase_ready && start_phase.magnitude == '0 |-> !start_phase.negative)
+  else $error("slr_bottom: phase 0 marked negative");
+
+  a_ref_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) line_ref_take |-> start_found)
+  else $error("slr_bottom: reference amplitude taken without a start");
 
   // --------------------------------------------------------------------------
   // Candidates and list
@@ -353,15 +385,30 @@ module slr_bottom_chk
   cover property (@(posedge clk) disable iff (!rst_n)
       bottom_regs_valid && bottom_regs_result.edge_hit);
 
+  c_phase_negative :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      line_phase_valid && line_phase_mode && start_phase_ready && start_phase.negative);
+
+  c_phase_positive :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      line_phase_valid && line_phase_mode && start_phase_ready && !start_phase.negative
+      && start_phase.magnitude != '0);
+
+  c_ref_take :
+  cover property (@(posedge clk) disable iff (!rst_n) line_ref_take);
+
 endmodule
 
 bind slr_bottom slr_bottom_chk u_slr_bottom_chk (
     .*,
-    .close_count     (u_cand.close_count),
-    .cand_emit       (u_cand.emit),
-    .cand_open       (u_cand.cand_valid_q),
-    .cand_flush      (u_cand.flush_q),
-    .cand_track_valid(u_cand.track_valid_s1)
+    .close_count(u_cand.close_count),
+    .cand_emit(u_cand.emit),
+    .cand_open(u_cand.cand_valid_q),
+    .cand_flush(u_cand.flush_q),
+    .cand_track_valid(u_cand.track_valid_s1),
+    .line_phase_valid(u_line.valid_q[slr_bottom_pkg::DECAY_AGE+slr_bottom_pkg::PHASE_READ_STAGE-1]),
+    .line_phase_mode(settings_q.mode.phase),
+    .line_ref_take(u_line.ref_take)
 );
 
 /* verilator lint_on SYNCASYNCNET */

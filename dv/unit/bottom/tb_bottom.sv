@@ -96,6 +96,7 @@ module tb_bottom;
   // Filtered green samples, gain and noise of the gate, the settings the
   // gate is processed with, and the surface decisions of both lanes
   int           gate_y              [        S];
+  int           gate_nir            [        S];
   int           gate_gain           [        S];
   int           gate_noise;
   proc_set_t    gate_set;
@@ -121,6 +122,9 @@ module tb_bottom;
   int           model_start_lane;
   int           model_merged;
   int           model_peak;
+  longint       model_phase;
+  longint       model_ref_amp;
+  longint       model_amp;
 
   int           errors;
   int           gates_run;
@@ -147,6 +151,16 @@ module tb_bottom;
   int           stat_shallow_turbid;
   int           stat_clear_turbid;
   int           stat_shallow_merged;
+  int           stat_mode           [        4];
+  int           stat_phase_pos;
+  int           stat_phase_neg;
+  int           stat_phase_zero;
+  int           stat_phase_changes;
+  int           stat_ref_changes;
+  int           stat_ref_outside;
+  int           stat_blank_end;
+  int           stat_phase_gate_end;
+  int           stat_nir_limit;
 
   // --------------------------------------------------------------------------
   // Arithmetic helpers
@@ -186,6 +200,68 @@ module tb_bottom;
     return entry0 + (((entry1 - entry0) * rest) >>> step_log2);
   endfunction
 
+  // E(j) inside the blanking, the decay moved by the phase
+  function automatic longint moved_decay(int offset, longint phase);
+    longint decay;
+    longint neighbour;
+    decay = decay_at(offset, int'(gate_set.decay_step));
+    if (offset < 1 || phase == 0) return decay;
+    if (phase > 0) begin
+      neighbour = decay_at(offset - 1, int'(gate_set.decay_step));
+    end else if (offset == int'(gate_set.bot_blank)) begin
+      neighbour = decay;
+    end else begin
+      neighbour = decay_at(offset + 1, int'(gate_set.decay_step));
+    end
+    return decay + ((((phase < 0) ? -phase : phase) * (neighbour - decay)) >>> 8);
+  endfunction
+
+  function automatic longint lane_sample(int lane, int bin);
+    return longint'((lane == LANE_GREEN) ? gate_y[bin] : gate_nir[bin]);
+  endfunction
+
+  // Corrected surface position of a lane from its samples (section 5.4)
+  function automatic longint lane_pos(int lane);
+    int     bin;
+    longint left;
+    longint peak;
+    longint right;
+    longint tail;
+    longint tail_term;
+    longint limit;
+    longint num;
+    longint den;
+    longint frac;
+    bin = gate_bin[lane];
+    peak = lane_sample(lane, bin);
+    left = (bin > 0) ? lane_sample(lane, bin - 1) : 0;
+    right = (bin < S - 1) ? lane_sample(lane, bin + 1) : 0;
+    tail_term = 0;
+    limit = 128;
+    if (lane == LANE_GREEN) begin
+      limit = 255;
+      tail = (bin + int'(gate_set.tail_distance) <= S - 1) ?
+          longint'(gate_y[bin+int'(gate_set.tail_distance)]) : 0;
+      tail_term = (longint'(gate_set.tail_weight) * tail) >>> 8;
+    end
+    num  = right - left - tail_term;
+    den  = 2 * (2 * peak - left - right);
+    frac = 0;
+    if (bin != 0 && bin != S - 1 && den > 0) begin
+      frac = (256 * ((num < 0) ? -num : num)) / den;
+      if (frac > limit && lane == LANE_NIR) stat_nir_limit++;
+      if (frac > limit) frac = limit;
+      if (num < 0) frac = -frac;
+    end
+    return clamp_long(
+        256 * longint'(bin) + frac + longint'(offset_value(
+            gate_set.lane_offset[lane]
+        )),
+        0,
+        longint'(POS_HIGH)
+    );
+  endfunction
+
   // --------------------------------------------------------------------------
   // Reference of the bottom search, whole gate at once
   // --------------------------------------------------------------------------
@@ -195,6 +271,9 @@ module tb_bottom;
     int             start;
     int             shift;
     longint         amp;
+    longint         amp_ref;
+    int             ref_bin;
+    longint         phase;
     longint         resid        [S];
     longint         threshold    [S];
     bit             above        [S];
@@ -244,11 +323,40 @@ module tb_bottom;
     result.start_edge = model_start_lane == LANE_GREEN && gate_has[LANE_NIR]
                         && gate_edge[LANE_GREEN];
 
-    // Residual and threshold
+    // Start and reference amplitudes
     amp = (gate_y[start] < 0) ? 0 : longint'(gate_y[start]);
+    amp_ref = amp;
+    if (gate_set.decay_mode.ref_level) begin
+      ref_bin = start + int'(gate_set.bot_blank);
+      amp_ref = (ref_bin > S - 1) ? 0 : (gate_y[ref_bin] < 0) ? 0 : longint'(gate_y[ref_bin]);
+    end
+    model_amp = amp;
+    model_ref_amp = amp_ref;
+
+    // Phase of the start, in 1/256 bin from bin s to the start lane's surface
+    phase = 0;
+    if (gate_set.decay_mode.phase) begin
+      phase = clamp_long(
+          longint'(gate_pos[model_start_lane]) - 256 * longint'(start) - longint'(offset_value(
+              gate_set.lane_offset[LANE_GREEN]
+          )),
+          -255,
+          255
+      );
+    end
+    model_phase = phase;
+
+    // Residual and threshold
     for (int bin = start; bin < S; bin++) begin
-      resid[bin] = longint'(gate_y[bin]) -
-          ((amp * decay_at(bin - start, int'(gate_set.decay_step))) >> 16);
+      int     offset;
+      longint decay;
+      offset = bin - start;
+      decay  = decay_at(offset, int'(gate_set.decay_step));
+      if (offset > int'(gate_set.bot_blank)) begin
+        resid[bin] = longint'(gate_y[bin]) - ((amp_ref * decay) >> 16);
+      end else begin
+        resid[bin] = longint'(gate_y[bin]) - ((amp * moved_decay(offset, phase)) >> 16);
+      end
       threshold[bin] = (((longint'(gate_noise) * gate_gain[bin]) >> 12)
                         * longint'(gate_set.bot_factor)) >> 12;
       above[bin] = resid[bin] > threshold[bin];
@@ -440,8 +548,11 @@ module tb_bottom;
     gate_set.gain_step = 2'($urandom);
     gate_set.track_target = POS_W'($urandom);
     gate_noise = rand_range(0, 400);
+    gate_set.tail_weight = TAIL_WEIGHT_W'($urandom);
+    gate_set.tail_distance = TAIL_DISTANCE_W'($urandom);
     for (int bin = 0; bin < S; bin++) begin
       gate_y[bin] = rand_range(-60, 60);
+      gate_nir[bin] = rand_range(-60, 60);
       gate_gain[bin] = 4096;
     end
     for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -492,6 +603,26 @@ module tb_bottom;
         value = real'(gate_y[bin]) +
             real'(height) * $exp(-(real'(bin - center) ** 2) / (2.0 * sigma * sigma));
         gate_y[bin] = int'(clamp_long(longint'(value), longint'(FILT_LOW), longint'(FILT_HIGH)));
+      end
+    end
+  endtask
+
+  // Pulse centred between bins, in either lane
+  task automatic add_lane_pulse(input int lane, input real center, input int height,
+                                input real sigma);
+    for (
+        int bin = int'(center) - 6 * int'(sigma) - 2;
+        bin <= int'(center) + 6 * int'(sigma) + 2;
+        bin++
+    ) begin
+      if (bin >= 0 && bin < S) begin
+        real    value;
+        longint level;
+        value = real'(height) * $exp(-((real'(bin) - center) ** 2) / (2.0 * sigma * sigma));
+        level = longint'(lane_sample(lane, bin)) + longint'(value);
+        level = clamp_long(level, longint'(FILT_LOW), longint'(FILT_HIGH));
+        if (lane == LANE_GREEN) gate_y[bin] = int'(level);
+        else gate_nir[bin] = int'(level);
       end
     end
   endtask
@@ -602,6 +733,39 @@ module tb_bottom;
     end
   endtask
 
+  // Gates whose result or merged width changes with a mode, so the modes
+  // are seen to act
+  task automatic count_mode_effect(input bottom_result_t expected);
+    decay_mode_t    mode;
+    bottom_result_t other;
+    int             merged;
+    int             frac_pos;
+    int             frac_neg;
+    int             water_clamp;
+    if (model_start_lane < 0) return;
+    mode = gate_set.decay_mode;
+    frac_pos = stat_frac_pos;
+    frac_neg = stat_frac_neg;
+    water_clamp = stat_water_clamp;
+    merged = model_merged;
+    if (mode.phase) begin
+      gate_set.decay_mode.phase = 1'b0;
+      other = model_gate();
+      if (other != expected || model_merged != merged) stat_phase_changes++;
+    end
+    gate_set.decay_mode = mode;
+    if (mode.ref_level) begin
+      gate_set.decay_mode.ref_level = 1'b0;
+      other = model_gate();
+      if (other != expected || model_merged != merged) stat_ref_changes++;
+    end
+    gate_set.decay_mode = mode;
+    void'(model_gate());
+    stat_frac_pos = frac_pos;
+    stat_frac_neg = frac_neg;
+    stat_water_clamp = water_clamp;
+  endtask
+
   task automatic run_gate();
     bottom_result_t expected;
     int             due;
@@ -609,8 +773,30 @@ module tb_bottom;
     bit             was_reset;
     int             reset_release;
 
+    // The phase reads the start lane's position, so it comes from the
+    // samples as the surface unit computes it
+    if (gate_set.decay_mode.phase) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (gate_has[lane]) gate_pos[lane] = int'(lane_pos(lane));
+      end
+    end
     expected = model_gate();
     due = BEATS - 1 + BOTTOM_LATENCY;
+    stat_mode[{gate_set.decay_mode.phase, gate_set.decay_mode.ref_level}]++;
+    if (model_start_lane >= 0 && gate_set.decay_mode.phase) begin
+      if (model_phase > 0) stat_phase_pos++;
+      if (model_phase < 0) stat_phase_neg++;
+      if (model_phase == 0) stat_phase_zero++;
+    end
+    if (model_start_lane >= 0 && gate_set.decay_mode != '0
+        && int'(gate_bin[model_start_lane]) + int'(gate_set.bot_blank) >= S - 2) begin
+      stat_blank_end++;
+    end
+    if (model_start_lane >= 0 && gate_set.decay_mode.ref_level
+        && model_ref_amp == 0 && model_amp != 0) begin
+      stat_ref_outside++;
+    end
+    count_mode_effect(expected);
     gates_run++;
     stat_step[gate_set.decay_step]++;
     if (model_start_lane < 0) stat_no_start++;
@@ -646,6 +832,7 @@ module tb_bottom;
         mfilt_bottom_beat.last = step == BEATS - 1;
         for (int slot = 0; slot < BEAT_SAMPLES; slot++) begin
           mfilt_bottom_beat.sample[LANE_GREEN][slot] = FILT_W'(gate_y[4*step+slot]);
+          mfilt_bottom_beat.sample[LANE_NIR][slot] = FILT_W'(gate_nir[4*step+slot]);
           mfilt_bottom_beat.green_gain[slot] = GAIN_W'(gate_gain[4*step+slot]);
         end
         if (step == 0) begin
@@ -663,9 +850,9 @@ module tb_bottom;
       if (step == BEATS - 1 + SURF_RESULT_LATENCY && !was_reset) begin
         surf_bottom_valid = 1'b1;
         for (int lane = 0; lane < NUM_LANES; lane++) begin
-          surf_bottom_result.lane[lane].pos   = POS_W'(gate_pos[lane]);
+          surf_bottom_result.lane[lane].pos = POS_W'(gate_pos[lane]);
           surf_bottom_result.lane[lane].found = gate_has[lane];
-          surf_bottom_result.lane[lane].bin   = BIN_W'(gate_bin[lane]);
+          surf_bottom_result.lane[lane].bin = BIN_W'(gate_bin[lane]);
           surf_bottom_result.lane[lane].edge_hit = gate_edge[lane] && gate_has[lane];
         end
         surf_bottom_result.use_nir = gate_has[LANE_NIR];
@@ -1092,6 +1279,159 @@ module tb_bottom;
     end
   endtask
 
+  // Both decay modes, alone and together: phases of both signs and 0 from
+  // either start lane, reference bins inside and beyond the gate, and a
+  // blanking that reaches the gate end. The table steps between neighbours,
+  // so the phase moves the residual in the blanking.
+  task automatic test_decay_modes();
+    load_table(TABLE_RANDOM, 1);
+    for (int round = 0; round < 48; round++) begin
+      int  start;
+      int  blank;
+      int  lane;
+      int  level;
+      int  amp;
+      int  sign;
+      real center;
+      new_gate();
+      gate_set.decay_mode.ref_level = round % 2 == 1;
+      gate_set.decay_mode.phase = (round / 2) % 2 == 1;
+      level = rand_range(50, 400);
+      flat_threshold(level);
+      lane = ((round / 4) % 3 == 2) ? LANE_NIR : LANE_GREEN;
+      sign = (round / 12) % 3 - 1;
+      if (round % 8 >= 6) begin
+        // The blanking ends near or beyond the gate's last bin
+        start = S - rand_range(3, 40);
+        blank = S - 1 - start + rand_range(-2, 3);
+      end else if (round % 8 == 2) begin
+        // A position below 0 is clamped before the phase is taken
+        start = rand_range(0, 1);
+        blank = rand_range(1, 60);
+        gate_set.lane_offset[LANE_GREEN] = OFFSET_W'(rand_range(-300, -1));
+      end else begin
+        start = rand_range(2, S - 200);
+        blank = rand_range(1, 60);
+      end
+      // Without a blanking the first candidate bin's fit reads r(s), whose
+      // decay is not moved
+      if (round % 8 == 3) blank = 0;
+      gate_set.bot_blank = BLANK_W'(blank);
+      gate_set.shallow_limit = 8'(rand_range(0, 10));
+      amp = rand_range(20000, 300000);
+
+      // Surface in the start lane, with the phase's sign set by its sides.
+      // The NIR lane shares the green offset, so its start is its own bin.
+      if (lane == LANE_NIR) begin
+        gate_set.lane_offset[LANE_NIR] = gate_set.lane_offset[LANE_GREEN];
+      end
+      set_surface(lane, start, start + rand_range(0, 31));
+      if (lane == LANE_GREEN) gate_has[LANE_NIR] = 1'b0;
+      if (sign == 0) begin
+        gate_set.tail_weight = '0;
+        center = real'(start);
+      end else begin
+        // Far enough from the bin in the NIR lane for its fraction limit
+        center = real'(start) +
+            real'(sign) * real'(rand_range(5, (lane == LANE_NIR) ? 90 : 45)) / 100.0;
+      end
+      add_lane_pulse(lane, center, amp, 1.5);
+      if (lane == LANE_NIR) begin
+        add_lane_pulse(LANE_GREEN, center, amp, 1.5);
+      end
+
+      // The blanking sits near the table's own decay, so the phase decides
+      // which bins are above. Bin s + 1 keeps the pulse, which sets the
+      // sign of the phase.
+      for (int bin = start + 2; bin < S; bin++) begin
+        longint decay;
+        decay = decay_at(bin - start, int'(gate_set.decay_step));
+        gate_y[bin] = int'((longint'(gate_y[start]) * decay) >> 16) + rand_range(-level, level);
+      end
+      if (start + blank <= S - 1) begin
+        gate_y[start+blank] = (round % 3 == 0) ? rand_range(-2000, -1) : rand_range(0, amp);
+      end
+      if (blank == 0) begin
+        gate_y[start+1] += gate_y[start];
+        gate_y[start+2] += gate_y[start] / 2;
+      end else begin
+        for (int bin = start + blank + 1; bin < S; bin += rand_range(8, 40)) begin
+          fill(bin, rand_range(1, 4), gate_y[bin] + rand_range(level, 40 * level));
+        end
+      end
+      run_gate();
+    end
+  endtask
+
+  // A negative phase reads the bin after each blanked bin. At the blanking's
+  // last bin that is the bin itself, and at the gate's last bin it lies
+  // beyond the gate, which a start in the first beat and the longest
+  // blanking reach in a gate of up to 1,027 bins. Only the bin under test
+  // can be above, just at or just past the threshold, and the shallow limit
+  // is set so that the flag shows whether it is.
+  function automatic int model_lane(int round);
+    return (round % 8 < 4) ? LANE_GREEN : LANE_NIR;
+  endfunction
+
+  task automatic test_phase_edges();
+    load_table(TABLE_RANDOM, 1);
+    for (int round = 0; round < 16; round++) begin
+      int     start;
+      int     blank;
+      int     target;
+      int     level;
+      int     amp;
+      bit     at_end;
+      longint phase;
+      new_gate();
+      gate_set.decay_mode.phase = 1'b1;
+      gate_set.decay_mode.ref_level = round % 4 >= 2;
+      gate_set.tail_weight = '0;
+      gate_set.lane_offset[LANE_GREEN] = '0;
+      level = rand_range(50, 400);
+      flat_threshold(level);
+      at_end = round % 2 == 0 && S - BEAT_SAMPLES < 2 ** BLANK_W - 1;
+      if (at_end) begin
+        start  = rand_range(1, BEAT_SAMPLES - 1);
+        blank  = 2 ** BLANK_W - 1;
+        target = S - 1;
+        stat_phase_gate_end++;
+      end else begin
+        start  = rand_range(2, S - 100);
+        blank  = rand_range(2, 60);
+        target = start + blank;
+      end
+      gate_set.bot_blank = BLANK_W'(blank);
+      amp = rand_range(100000, 1000000);
+      gate_y[start] = amp;
+      gate_y[start-1] = amp / 2 + rand_range(0, amp / 4);
+      gate_y[start+1] = amp / 2 - rand_range(1, amp / 4);
+      if (round % 8 < 4) begin
+        set_surface(LANE_GREEN, start, start + rand_range(0, 31));
+      end else begin
+        // An NIR surface far from its bin, whose fraction is held at 128
+        set_surface(LANE_NIR, start, start + rand_range(0, 31));
+        gate_set.lane_offset[LANE_NIR] = '0;
+        add_lane_pulse(LANE_NIR, real'(start) - real'(rand_range(60, 90)) / 100.0, amp, 1.5);
+      end
+      gate_pos[model_lane(round)] = int'(lane_pos(model_lane(round)));
+      phase = clamp_long(longint'(gate_pos[model_lane(round)]) - 256 * longint'(start), -255, 255);
+      for (int bin = start + 2; bin < S; bin++) begin
+        if (bin - start <= blank) begin
+          gate_y[bin] = int'((longint'(amp) * moved_decay(bin - start, phase)) >> 16) -
+              rand_range(1, 4 * level);
+        end else begin
+          gate_y[bin] = rand_range(-level, level / 2);
+        end
+      end
+      gate_y[target] = int'((longint'(amp) * moved_decay(target - start, phase)) >> 16) + level +
+          ((round % 4 < 2) ? 1 : 0);
+      void'(model_gate());
+      gate_set.shallow_limit = 8'(model_merged - ((round % 4 < 2) ? 1 : 0));
+      run_gate();
+    end
+  endtask
+
   // --------------------------------------------------------------------------
   // Random gates
   // --------------------------------------------------------------------------
@@ -1120,6 +1460,7 @@ module tb_bottom;
       add_pulse(rand_range(surface, S - 1), rand_range(-20000, 300000), 1.0 + real'($urandom_range(
                 0, 20)) / 10.0);
     end
+    gate_set.decay_mode = decay_mode_t'($urandom_range(0, 3));
     choice = $urandom_range(0, 5);
     if (choice != 0) begin
       int decision;
@@ -1130,6 +1471,10 @@ module tb_bottom;
       end
     end else if ($urandom_range(0, 1) == 1) begin
       set_surface(LANE_NIR, surface, surface + rand_range(0, 31));
+    end
+    if (gate_has[LANE_NIR]) begin
+      add_lane_pulse(LANE_NIR, real'(gate_bin[LANE_NIR]) + real'(rand_range(-60, 60)) / 100.0,
+                     rand_range(5000, 2_000_000), 1.0 + real'($urandom_range(0, 20)) / 10.0);
     end
   endtask
 
@@ -1170,6 +1515,8 @@ module tb_bottom;
     test_green_fallback();
     test_early_start();
     test_limits();
+    test_decay_modes();
+    test_phase_edges();
 
     for (int index = 0; index < random_gates; index++) begin
       if (index % 15 == 0) begin
@@ -1203,13 +1550,25 @@ module tb_bottom;
     $display("tb_bottom: return merged into the surface flagged %0d", stat_shallow_merged);
     $display("tb_bottom: edge at the start %0d, at the end %0d, first and last inner bins %0d %0d",
              stat_edge_start, stat_edge_end, stat_inner_first, stat_inner_last);
+    $display("tb_bottom: decay modes 0 %0d, REF %0d, PHASE %0d, both %0d", stat_mode[0],
+             stat_mode[1], stat_mode[2], stat_mode[3]);
+    $display("tb_bottom: phase + %0d - %0d 0 %0d, result changed by PHASE %0d, by REF %0d",
+             stat_phase_pos, stat_phase_neg, stat_phase_zero, stat_phase_changes, stat_ref_changes);
+    $display("tb_bottom: reference amplitude 0 %0d, blanking at the gate end %0d, %0d of them %s",
+             stat_ref_outside, stat_blank_end, stat_phase_gate_end,
+             "reading the bin after the gate");
+    $display("tb_bottom: NIR fractions at their limit %0d", stat_nir_limit);
     if (stat_found == 0 || stat_no_bottom == 0 || stat_no_start == 0 || stat_nir == 0
         || stat_green == 0 || stat_start_edge == 0 || stat_shallow == 0 || stat_overflow == 0 || stat_edge == 0
         || stat_resets == 0 || stat_step[0] == 0 || stat_step[1] == 0 || stat_step[2] == 0
         || stat_step[3] == 0 || stat_frac_pos == 0 || stat_frac_neg == 0
         || stat_shallow_turbid == 0 || stat_clear_turbid == 0 || stat_shallow_merged == 0
         || stat_edge_start == 0 || stat_edge_end == 0 || stat_inner_first == 0
-        || stat_inner_last == 0) begin
+        || stat_inner_last == 0 || stat_mode[0] == 0 || stat_mode[1] == 0 || stat_mode[2] == 0
+        || stat_mode[3] == 0 || stat_phase_pos == 0 || stat_phase_neg == 0 || stat_phase_zero == 0
+        || stat_phase_changes == 0 || stat_ref_changes == 0 || stat_ref_outside == 0
+        || stat_blank_end == 0
+        || (S - BEAT_SAMPLES < 2 ** BLANK_W - 1 && stat_phase_gate_end == 0)) begin
       errors++;
       $error("tb_bottom: a case of the test did not occur");
     end
