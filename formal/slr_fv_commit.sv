@@ -325,6 +325,45 @@ module slr_fv_commit
   assign sw_kept      = regs_capture_place_sw == sw_place_q && sw_proc == sw_proc_q;
 
   // --------------------------------------------------------------------------
+  // Table accesses against bank swaps
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned TABLES = 2;
+
+  logic [TABLES-1:0] table_request;
+  logic [TABLES-1:0] table_bank;
+  logic [TABLES-1:0] table_bank_q;
+  logic [TABLES-1:0] table_request_q;
+  logic [TABLES-1:0] table_moved;
+  logic [TABLES-1:0] table_moved_q;
+  logic              table_select;
+  logic              table_moved_selected;
+
+  assign table_request = {regs_bottom_table_req.req, regs_gain_table_req.req};
+  assign table_bank    = {regs_bottom_table_bank, regs_gain_table_bank};
+
+  // The bank of a table changed after the first cycle of its request
+  for (genvar index = 0; index < TABLES; index++) begin : g_table
+    assign table_moved[index] = !(table_request[index] && !table_request_q[index]) &&
+        (table_moved_q[index] || table_bank[index] != table_bank_q[index]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_bank_q    <= '0;
+      table_request_q <= '0;
+      table_moved_q   <= '0;
+    end else begin
+      table_bank_q    <= table_bank;
+      table_request_q <= table_request;
+      table_moved_q   <= table_request & table_moved;
+    end
+  end
+
+  assign table_select         = u_regs.u_axil.table_decay_q;
+  assign table_moved_selected = table_moved[table_select];
+
+  // --------------------------------------------------------------------------
   // Properties
   // --------------------------------------------------------------------------
 
@@ -371,6 +410,13 @@ module slr_fv_commit
 
       // A shot's placement settings are the whole staged copy of one generation
       a_shot_copy : assert (!copy_check_q || copy_matches);
+
+      // A table read is answered only with a word read while the bank of its
+      // table held one value, and a read that met a swap is marked stale
+      a_table_read_after_swap : assert (!u_regs.u_axil.table_read_ack || !table_moved_selected);
+      a_table_stale :
+      assert (u_regs.u_axil.table_stale_q == (u_regs.u_axil.table_req_q &&
+                              !u_regs.u_axil.table_we_q && table_moved_selected));
     end
   end
 
