@@ -56,7 +56,7 @@ module slr_bottom_line
   logic        [      SLOT_W-1:0]                               start_slot;
   logic signed [      FILT_W-1:0]                               start_sample;
   logic        [    FIT_AGES-1:0][BEAT_SAMPLES-1:0][FILT_W-1:0] nir_q;
-  logic        [    REGION_W-1:0]                               ref_bin;
+  logic        [    REGION_W-1:0]                               ref_bin_q;
   logic        [ GATE_BEAT_W-1:0]                               ref_tap_beat;
   logic signed [      FILT_W-1:0]                               ref_sample;
   logic                                                         ref_take;
@@ -175,14 +175,21 @@ module slr_bottom_line
                             && stream_beat == start_line_bin[GATE_BIN_W-1:SLOT_W];
   assign line_table_stop = line_resid_valid && line_resid_last;
 
+  // Last blanked bin, registered so that its decrement stays off the tap
+  // and neighbour paths
+  always_ff @(posedge clk) begin
+    if (start_line_found) begin
+      ref_bin_q <= start_line_region - 1'b1;
+    end
+  end
+
   // The reference bin s + BOT_BLANK passes the tap after the start beat. A
   // bin beyond the gate never does, and its amplitude stays 0.
-  assign ref_bin = start_line_region - 1'b1;
   assign ref_tap_beat = GATE_BEAT_W'(gate_cycle_q - GATE_CYCLE_W'(REF_AGE));
-  assign ref_sample = signed'(beat_q[REF_AGE-1].sample[ref_bin[SLOT_W-1:0]]);
+  assign ref_sample = signed'(beat_q[REF_AGE-1].sample[ref_bin_q[SLOT_W-1:0]]);
   assign ref_take = regs_line_mode.ref_level && valid_q[REF_AGE-1] && start_line_found
-                    && ref_bin < REGION_W'(GATE_SAMPLES)
-                    && ref_tap_beat == ref_bin[GATE_BIN_W-1:SLOT_W];
+                    && ref_bin_q < REGION_W'(GATE_SAMPLES)
+                    && ref_tap_beat == ref_bin_q[GATE_BIN_W-1:SLOT_W];
 
   always_ff @(posedge clk) begin
     if (line_table_start) begin
@@ -223,7 +230,7 @@ module slr_bottom_line
       past_start = start_line_found && bin > REGION_W'(start_line_bin);
       previous = (slot == 0) ? held_last_q : held_q[(slot+BEAT_SAMPLES-1)%BEAT_SAMPLES];
       next = (slot == BEAT_SAMPLES - 1) ? table_line_decay[0] : held_q[(slot+1)%BEAT_SAMPLES];
-      if (bin + 1'b1 == start_line_region) begin
+      if (bin == ref_bin_q) begin
         next = held_q[slot];
       end
       decay_next[slot].decay = held_q[slot];

@@ -365,19 +365,25 @@ module slr_bottom_start
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       logic        [     FRAC_W-1:0] magnitude;
-      logic signed [PHASE_SUM_W-1:0] frac;
       logic signed [PHASE_SUM_W-1:0] pos_sum;
       logic signed [PHASE_SUM_W-1:0] phase_sum;
       magnitude = div_out_quotient[lane];
       if (lane != LANE_GREEN && magnitude > FRAC_W'(FRAC_LIMIT)) begin
         magnitude = FRAC_W'(FRAC_LIMIT);
       end
-      frac = '0;
-      if (fit_operands_s3[lane].use_fit) begin
-        frac = fit_operands_s3[lane].negative ? -PHASE_SUM_W'(magnitude) : PHASE_SUM_W'(magnitude);
+      if (!fit_operands_s3[lane].use_fit) begin
+        magnitude = '0;
       end
-      pos_sum   = fit_operands_s3[lane].base + frac;
-      phase_sum = fit_operands_s3[lane].phase_base + frac;
+
+      // The fraction's magnitude is added or subtracted, so each sum is one
+      // adder
+      if (fit_operands_s3[lane].negative) begin
+        pos_sum   = fit_operands_s3[lane].base - PHASE_SUM_W'(magnitude);
+        phase_sum = fit_operands_s3[lane].phase_base - PHASE_SUM_W'(magnitude);
+      end else begin
+        pos_sum   = fit_operands_s3[lane].base + PHASE_SUM_W'(magnitude);
+        phase_sum = fit_operands_s3[lane].phase_base + PHASE_SUM_W'(magnitude);
+      end
       if (pos_sum < 0) begin
         phase_sum = fit_operands_s3[lane].phase_low;
       end else if (pos_sum > POS_HIGH) begin
