@@ -1432,6 +1432,34 @@ module tb_bottom;
     end
   endtask
 
+  // The latest phase: an NIR surface at the start of a full window, a
+  // decision in the first bin of its beat and the largest backward shift
+  task automatic test_phase_timing();
+    load_table(TABLE_RANDOM, 1);
+    for (int round = 0; round < 4; round++) begin
+      int decision;
+      int bin;
+      new_gate();
+      gate_set.decay_mode.phase = 1'b1;
+      gate_set.decay_mode.ref_level = round % 2 == 1;
+      gate_set.bot_blank = BLANK_W'(rand_range(4, 40));
+      gate_set.shallow_limit = 8'(rand_range(0, 4));
+      gate_set.lane_offset[LANE_GREEN] = '0;
+      gate_set.lane_offset[LANE_NIR] = OFFSET_W'(-256 * SHIFT_LIMIT - rand_range(128, 400));
+      flat_threshold(rand_range(50, 400));
+      decision = BEAT_SAMPLES * rand_range(20, BEATS - 40);
+      bin = decision - WINDOW_SPAN;
+      set_surface(LANE_NIR, bin, decision);
+      add_lane_pulse(LANE_NIR, real'(bin) + real'(rand_range(-40, 40)) / 100.0, rand_range(
+                     20000, 300000), 1.5);
+      add_lane_pulse(LANE_GREEN, real'(bin - SHIFT_LIMIT), rand_range(20000, 300000), 1.5);
+      for (int index = 0; index < 4; index++) begin
+        add_pulse(bin + rand_range(0, 60), rand_range(2000, 40000), 1.5);
+      end
+      run_gate();
+    end
+  endtask
+
   // --------------------------------------------------------------------------
   // Random gates
   // --------------------------------------------------------------------------
@@ -1517,6 +1545,7 @@ module tb_bottom;
     test_limits();
     test_decay_modes();
     test_phase_edges();
+    test_phase_timing();
 
     for (int index = 0; index < random_gates; index++) begin
       if (index % 15 == 0) begin
