@@ -16,7 +16,7 @@ module slr_bottom
     input  table_req_t                     regs_bottom_table_req,
     output table_rsp_t                     bottom_regs_table_rsp,
     input  logic                           mfilt_bottom_valid,
-    // The search reads the green lane, its gain and its noise only
+    // The search reads both lanes' samples, the green gain and the green noise only
     /* verilator lint_off UNUSEDSIGNAL */
     input  filt_beat_t                     mfilt_bottom_beat,
     input  lane_desc_t                     mfilt_bottom_desc,
