@@ -81,8 +81,12 @@ Findings DR-15 to DR-17 came from the accuracy sets and the edge cases run
 on the finished block. The surface and bottom changes that fixed them were
 then reviewed in the same way, by a reviewer who had no part in them,
 working cases through the interface specification alone. That review gave
-DR-18 to DR-24. Where a finding has no fix, the known-issue list of the
-README carries it. The findings are given in the following table.
+DR-18 to DR-24. Faults found later in the bottom search and the register
+port gave DR-25 to DR-28. The decay modes that fix DR-25 and DR-26 were
+reviewed in the same way, from the requirements and the interface
+specification alone, and that review gave DR-29 to DR-38. Where a finding has
+no fix, the known-issue list of the README carries it. The findings are given
+in the following table.
 
 ====== ======== ============================================= ============================================= ========================================
 Id     Severity Failing case                                  Fix                                           Covered by
@@ -134,6 +138,59 @@ DR-23  Medium   The start lane's edge state is not flagged.   Flag bit 15, START
                 is short by 0.58 sample with no flag set.
 DR-24  Low      The error table of section 9 still gave the   The row points to the rules of sections 5.4   Reading of section 9
                 old edge rule.                                and 5.5.
+DR-25  High     A surface clipped at 1.2 to 4.9 times full    DECAY_MODE.REF scales the table past the      ``bottom_clipped_ref_*``,
+                scale with green backscatter of 90 to 300     blanking by the level of the last blanked     ``set_bottom_clipped_*`` (``make
+                counts drawn apart from it. y(s) is the       bin (section 5.5). The clipped sets find      accuracy``), ``bottom_*`` unit
+                filtered plateau, nearly the same at any      225/225 bottoms in each build with no false   testbench
+                overdrive, so A x D over- or understates the  bottom.
+                backscatter and faint bottoms 40 to 135
+                samples behind the surface are lost.
+DR-26  High     A bottom 2 to 4.5 samples of water path       DECAY_MODE.PHASE moves the table by the       ``bottom_merged_*``,
+                behind the surface (0.15 to 0.33 m). The      start's sub-bin phase inside the blanking     ``bottom_empty_*`` (no SHALLOW without a
+                returns merge, and a table that covers every  (section 5.5). Bottoms within about 2         bottom), ``set_bottom_shallow_*``
+                sub-bin phase subtracts the merged bottom     samples of the surface are still not flagged  (``make accuracy``), ``bottom_*`` unit
+                with the surface, so SHALLOW is missed on 5   (known issue).                                testbench
+                to 16 of 40 records.
+DR-27  Medium   A table-window read with its AR handshake in  The bank check of the table reader covers     ``table_swap_read_*``, ``make formal``
+                G - 1 meets commit step 2. The register port  writes only. The register checker checks      (commit job)
+                issues it again, which section 8.6 asks, but  that a read returns a word read while its
+                the table reader's checker demanded a stable  bank held and the order of section 8.6,
+                bank for every access and stopped the run.    which now gives the AR cycle.
+DR-28  Low      GROUP_INDEX reset to 5,620,480 (1.3400269),   The reset value is 5,620,367,                 ``axil_protocol_*``,
+                a depth error of 2.0e-5 of its value.         round(1.34 x 2^22) (section 8.2).             ``reconfig_defaults_*``
+DR-29  High     REF with DECAY_STEP 2. Interpolation between  REF is used with DECAY_STEP 0 (section 5.5).  Reading of section 5.5; the REF cases
+                the entries about offset BOT_BLANK mixes the                                                run at DECAY_STEP 0
+                part relative to A with the part relative to
+                A_r, and leaves a false candidate just past
+                the blanking.
+DR-30  High     REF with strong backscatter. The whole tail   None in the arithmetic. Section 5.5 names     ``set_bottom_clipped_*`` (0/300 false
+                is scaled by one bin, whose noise thr_b does  the reference noise among what the            bottoms in each build); known issue
+                not cover, so a low reference leaves          subtraction leaves.
+                positive residuals for tens of bins.
+DR-31  Medium   REF with a faint bottom within about 2 sigma  None. Section 5.5 states it. Known issue.     Reading of section 5.5
+                of the filtered pulse after the blanking. It
+                raises A_r and is partly subtracted from
+                itself, with SHALLOW clear.
+DR-32  Medium   Ratios of 1 or more, as just past the         None. Section 5.5 states that no entry holds  ``bottom_*`` unit testbench; known issue
+                reference bin or at offset 1 for an NIR       them. Known issue.
+                start with p near 256, cannot take the 5%
+                margin in Q0.16 entries.
+DR-33  Medium   One table made from clipped and unclipped     Section 5.5 states that such a table          Reading of section 5.5
+                returns covers the clipped tail, so it        subtracts more than an unclipped return
+                hides merged bottoms of unclipped returns.    leaves.
+DR-34  Medium   The table procedure left off-grid offsets,    Section 5.5 states the procedure as a         ``make model-checks`` (hand-worked
+                zero denominators, the normalization past     condition at every integer offset, leaves     tables)
+                the blanking and rounding open.               out returns with A or A_r of 0 and rounds up.
+DR-35  Medium   A bright bottom within the 32-bin surface     None. Section 5.4 states the trade-off of     ``set_surface_green_large`` (one such
+                window in very shallow water, with no NIR     the window. Known issue.                      record); known issue
+                surface, is taken as the surface.
+DR-36  Low      PHASE was said to remove the phase            Section 5.5 gives the remainder, up to 1.6%   Reading of section 5.5
+                dependence, but A is taken at bin s.          of A for a green start and 6.5% for an NIR
+                                                              start.
+DR-37  Low      The half plateau of a clipped return in the   Given as sigma sqrt(2 ln O) for overdrive O   Reading of section 5.4
+                window rule was undefined.                    (section 5.4).
+DR-38  Low      A start held at m_nir +- 16 makes p clamp     The lane offset bound for the clamp is        Reading of section 5.5
+                silently.                                     stated (section 5.5).
 ====== ======== ============================================= ============================================= ========================================
 
 3 Budgets
