@@ -155,8 +155,41 @@ the size kept for committed cases.
 3 Test Plan
 ===========
 
-The tests and the requirement or review finding each covers are listed in
-the README and in ``dv/tests/testlist.txt``.
+The tests are listed in ``dv/tests/testlist.txt``, and the tests that cover
+each review finding are named in the Design Review, section 1.
+
+The cases of the register port, the commit and the input errors are written
+by ``dv/model/gen_reconfig.py`` into ``dv/tests/cases``, one for each build.
+Each checks its own intent against the model's run (a commit in the intended
+cycle, a flag on the intended shot, a record that the other table bank would
+change), and the generator stops when the model does not confirm it. The
+cases are given in the following table. *G* is the first bus cycle of the
+marked shot's gate, so commit step 2 falls in cycle *G* + 1.
+
+==================== ==========================================================
+Case                 Purpose
+==================== ==========================================================
+reconfig_gain_*      Gain table, thresholds and delay rewritten in mid-sequence
+commit_timing_*      COMMIT taking effect in the cycles of the other requests
+                     (interface specification, section 8.6)
+commit_disabled_*    COMMIT while disabled with shots in flight (DR-6)
+table_keep_*         Commits of the settings alone and of one table (DR-1)
+table_swap_read_*    Gain and decay window reads with their AR handshake in
+                     each cycle from *G* − 3 to *G* + 2, each of a word that
+                     the commit swaps (interface specification, section 8.6). A
+                     read from *G* − 2 on must return the new inactive bank and
+                     one in *G* − 3 the old one.
+reconfig_defaults_*  Every setting read after the initial reset and again after
+                     a reset that follows the records. DECAY_MODE and
+                     GROUP_INDEX are written with partial strobes and read
+                     back, and DECAY_MODE 3 is committed with the other
+                     settings on six returns with a bottom under backscatter,
+                     where the generator stops unless a record depends on it.
+invalid_*            ``adc_valid`` low in baseline windows and gates
+skew_*               Trigger edges missing, late or early on other channels
+random_1_* to        Seeded traffic that mixes the corner cases
+random_3_*
+==================== ==========================================================
 
 4 Accuracy Measurement
 ======================
@@ -183,44 +216,149 @@ The green offset is then found with that setting. The pulse of sigma 3
 gives a weight of 44/256 at a distance of 14 bins, with 0.144 bin RMS over
 the noise-free returns.
 
+The committed bottom cases are written by ``dv/model/gen_bottom.py`` and
+measured one by one. They are given in the following table with their shots
+in the large and the small build. Unless the table says otherwise, the water
+is coastal (backscatter of 0.15 to 0.25 of the green surface), the surface
+is reported by the NIR lane, DECAY_MODE is 0, and BOT_BLANK is 20 with a
+SHALLOW_LIMIT of 2, which places the SHALLOW boundary at 1.5 m.
+
+======================= ======== ==================================================
+Case                    Shots    Content
+======================= ======== ==================================================
+bottom_accuracy_*       40, 60   Bottoms at 1.6 to 30 m and 18 to 34 dB in 80% of
+                                 the shots
+bottom_weak_n64_large,  192, 256 Three sequences of 64 shots (large) and 16 of 16
+bottom_weak_n16_small            shots (small), bottoms of 2 to 6 dB and 4 to 7 dB
+                                 per shot at 8 to 30 m, reset BOT_BLANK and
+                                 SHALLOW_LIMIT
+bottom_clipped_*        24, 40   Green surface at 1.2 to 2 times the clipping
+                                 level, half the NIR surfaces clipped, bottoms at
+                                 1.6 to 12 m and 18 to 26 dB in 85% of the shots
+bottom_shallow_*        24, 40   Depths of 0.3 to 1.45 m (70%) and 1.6 to 3 m
+                                 (30%), a bottom in 85% of the shots
+bottom_gate_end_*       24, 40   Every bottom peak from 6 samples before the gate's
+                                 last sample to 3 samples after it
+bottom_backscatter_*    88, 104  Turbid water at 1.6 to 6 m, then one sequence of 64
+                                 shots (large) or four of 16 (small) with bottoms
+                                 of 14 to 20 dB per shot
+bottom_clipped_ref_*    24, 40   The clipped surfaces and backscatter of the
+                                 clipped sets (section 4.1) with DECAY_MODE.REF and
+                                 BOT_BLANK 14, a bottom in 80% of the shots
+bottom_merged_*         40, 40   Every bottom 2 to 4.5 samples of water path (0.15
+                                 to 0.33 m) behind the surface, with a peak of 40
+                                 to 200 counts, and green and NIR surfaces three
+                                 and two times the bottom
+bottom_empty_long_*     20, 20   No bottom, backscatter of 0.1 of the surface with a
+                                 1/e length of 100 samples
+bottom_empty_strong_*   20, 20   No bottom, backscatter of 0.7 of the surface with a
+                                 1/e length of 20 samples
+======================= ======== ==================================================
+
+The merged and empty cases run DECAY_MODE.PHASE at the reset BOT_BLANK of 24
+and SHALLOW_LIMIT of 3, with the surfaces of the merged cases. The clipped
+reference cases keep the reset SHALLOW_LIMIT of 3.
+
+Every bottom case and set has a decay table of its own, made by the procedure
+of the interface specification, section 5.5, for its DECAY_MODE. The returns
+are noise-free and without a bottom, taken from the case's own scenario: the
+backscatter levels and 1/e lengths of its water type, its surface levels
+(clipped ones included), three surface positions across its range and eight
+sub-bin phases, and for a case with *N*-shot sequences also sums of eight
+returns spread over one sample. They pass through the model's arithmetic,
+and the table follows from their ratios with a margin of 5% and DECAY_STEP 0.
+
 4.1 Generated Sets
 ------------------
 
 The sets are too large to commit. ``dv/model/gen_sets.py`` writes them from
 fixed seeds into ``build/cases`` before the tests that read them, and again
 whenever it or a model source changes. Each case is drawn from its own seed
-alone, and the cases are written by two worker processes. The scenes, the
-register settings and the decay-table calibration are those of the bottom
-case generator, and the expected records come from the reference model, so
-the sets follow the model and its calibration as they change. Each case is
+alone, and the cases are written by two worker processes. The scenes and
+the register settings are those of the bottom case generator, the decay
+tables are made as for the committed bottom cases, and the expected records
+come from the reference model, so the sets follow the model and its
+calibration as they change. Each case is
 an ordinary test of ``dv/tests/testlist.txt``, in which the testbench checks
 every record and its slot against the model and dumps the records for the
-measurement. The sets are listed in the following table.
+measurement. The sets are listed in the following table, with the records
+that hold a bottom.
 
-======================== ===== ======= ======= ===============================================
-Set                      Cases Records Bottoms Content
-======================== ===== ======= ======= ===============================================
-set_surface_nir_large    8     400     324     NIR surface, clear and turbid water
-set_surface_nir_small    8     400     317     NIR surface, clear and turbid water
-set_surface_green_large  8     400     325     Green surface with the NIR channel disabled
-                                               (200) or enabled without a return (200)
-set_surface_green_small  8     400     318     As the large build
-set_bottom_large         6     600     400     Coastal, turbid, clipped surface, shallow,
-                                               gate end and clear deep water
-set_bottom_small         6     600     400     As the large build
-set_weak_n64_large       10    1,920   1,920   30 sequences of 64 shots
-set_weak_n16_small       3     480     480     30 sequences of 16 shots
-======================== ===== ======= ======= ===============================================
+=========================== ===== ======= ======= ==========================================
+Set                         Cases Records Bottoms Content
+=========================== ===== ======= ======= ==========================================
+set_surface_nir_large       14    670     Drawn   NIR surface, clear and turbid water
+set_surface_nir_small       14    670     Drawn   As the large build
+set_surface_green_large     14    670     Drawn   Green surface with the NIR channel
+                                                  disabled or enabled without a return
+set_surface_green_small     14    670     Drawn   As the large build
+set_surface_sum_nir_large   32    2,048   Drawn   NIR surface, one sequence of 64 shots
+                                                  per case
+set_surface_sum_nir_small   32    2,048   Drawn   NIR surface, four sequences of 16 shots
+                                                  per case
+set_surface_sum_green_large 32    2,048   Drawn   Green surface, one sequence of 64 shots
+                                                  per case
+set_surface_sum_green_small 32    2,048   Drawn   Green surface, four sequences of 16
+                                                  shots per case
+set_bottom_large            4     400     270     Coastal, turbid, gate-end and clear deep
+                                                  water
+set_bottom_small            4     400     270     As the large build
+set_bottom_clipped_large    5     300     225     Clipped surfaces over faint bottoms,
+                                                  DECAY_MODE.REF
+set_bottom_clipped_small    5     300     225     As the large build
+set_bottom_shallow_large    3     300     210     Depths from 0 m, DECAY_MODE.PHASE
+set_bottom_shallow_small    3     300     210     As the large build
+set_weak_n64_large          10    1,920   1,920   30 sequences of 64 shots
+set_weak_n16_small          3     480     480     30 sequences of 16 shots
+=========================== ===== ======= ======= ==========================================
 
-The surface sets draw the peak SNR of the reporting lane in four bands per
-water type: 60 records from 20 to 23 dB, 50 from 23 to 28 dB, 45 from 28 to
-34 dB and 45 from 34 to 40 dB. A bottom is drawn in 80% of their shots. The
-bottom sets draw every bottom at a single-shot peak SNR of 20 dB or more, in
-depths of 0.3 to 1.45 m and 1.6 m or more, and place the gate-end bottoms
-from 20 samples before the gate's last sample to 3 samples after it. The
-weak sets draw bottoms of 2 to 6 dB (64 shots) and 4 to 7 dB (16 shots) per
-shot, so that only the sum reaches the detection threshold. The small build
-runs at 500 kHz to keep its cases short.
+The surface sets draw the peak SNR of the reporting lane in seven bands per
+water type: 20 to 23, 23 to 28, 28 to 34, 34 to 40, 40 to 47 and 47 to 54 dB,
+and 54 dB up to the lane's full scale, the peak at which the first of its
+channels reaches 4,095 (about 62 to 63 dB). Each band is one case per water,
+which holds 60 records at 20 to 23 dB, 50 at 23 to 28 dB and 45 in every
+other band. The green sets alternate the disabled and the empty NIR channel
+from case to case. A bottom of 12 to 30 dB is drawn in 80% of the sequences
+of every surface set, so the number of bottoms follows from the seeds.
+
+The *N*-shot surface sets run sequences of the build's largest *N*. The
+large build's sets hold 2,016 single-shot records and 32 *N*-shot records,
+and the small build's 1,920 and 128. The single-shot peak SNR is drawn once
+per sequence, from 20 to 34 dB in 8 cases, from 34 to 47 dB in 8 and from
+47 dB to full scale in 16, with clear and turbid water in alternate cases.
+Within a sequence the surface moves by 0.3 sample RMS from shot to shot. The
+large build's *N*-shot sets run at COMBINE_SHIFT 7 with the NIR weight 64
+(2 in the other cases), so that a 64-shot sum of full-scale channels fits
+the lane and the NIR lane keeps its single-shot resolution. The small
+build's 16-shot sums fit at the COMBINE_SHIFT of 1 that the other cases use.
+Every accuracy case and set programs SURF_WINDOW 32, the value that the rule
+of the interface specification, section 5.4, gives for every peak that the
+sums can hold.
+
+The bottom sets draw every bottom at a single-shot peak SNR of 20 dB or more
+and at 1.6 m or more, and place the gate-end bottoms from 20 samples before
+the gate's last sample to 3 samples after it. Their clear-water case draws
+bottoms from 8 m at the reset BOT_BLANK and SHALLOW_LIMIT.
+
+The clipped sets draw the surface levels of the green channels and of the
+NIR channel apart, from 5,000 to 20,000 counts per unit channel gain, so
+that every channel clips. Their backscatter of 90 to 300 counts per unit
+gain is drawn apart from the surface and rises with a time constant of 1.5
+samples and decays with a 1/e length of 60 samples. Their bottoms peak at 40
+to 200 counts per unit gain, at water paths of 40 to 500 samples. They run
+DECAY_MODE.REF with BOT_BLANK 14 and SHALLOW_LIMIT 3. Each case holds 45
+records with a bottom and 15 without.
+
+The shallow sets draw depths from 0 m in four bands, 0 to 0.15 m (15% of the
+bottoms), 0.15 to 0.35 m (15%), 0.35 to 0.75 m (20%) and 0.75 to 1.45 m
+(20%), and resolved bottoms at 1.6 to 3 m (30%), all at 20 to 34 dB in
+coastal water. They run DECAY_MODE.PHASE with the reset values of BOT_BLANK
+(24) and SHALLOW_LIMIT (3). Each case holds 70 records with a bottom and 30
+without.
+
+The weak sets draw bottoms of 2 to 6 dB (64 shots) and 4 to 7 dB (16 shots)
+per shot, so that only the sum reaches the detection threshold. The small
+build runs at 500 kHz to keep its cases short.
 
 Each case folder holds ``truth.txt`` with a line per record in the format of
 the committed accuracy cases. Its first comment lines name the case, its set
@@ -232,6 +370,7 @@ Flag          Meaning
 CLEAR         Clear water (backscatter 0.03 to 0.08 of the surface)
 COASTAL       Coastal water (0.15 to 0.25)
 TURBID        Turbid water (0.65 to 0.75)
+VOLUME        Backscatter drawn apart from the surface (90 to 300 counts)
 NIR_OFF       The NIR channel is disabled
 NIR_EMPTY     The NIR channel is enabled and has no return
 SURF_CLIPPED  The reporting lane's surface is clipped
@@ -250,10 +389,17 @@ WEAK          The sum's bottom is too weak for single shots
 
 A surface is measured on every record whose truth SNR is 20 dB or more. Its
 error is SURF_RANGE minus the truth range, and the target is an RMS of 0.25
-sample over the set. The RMS is also printed per SNR band, water type and
-NIR condition. A measured record without a surface, or with the surface of
-the other lane, fails the target. A record more than 1 sample off is
-printed as a miss.
+sample. Single-shot records and *N*-shot records (truth flag SUM) are
+measured apart, each kind with a target of its own. The truth
+of an *N*-shot record is the mean range of its shots and their SNR plus
+10 log10(*N*). In the sets, every SNR band of each kind is also a target of
+its own. The bands are 20 to 23, 23 to 28, 28 to 34, 34 to 40, 40 to 47, 47
+to 54, 54 to 64 and 64 to 72 dB, and 72 dB up. The RMS is printed per band
+in every measurement, and per water type, NIR condition and clipped lane.
+A measured record without a surface, with the surface of the other lane or
+with the shot count of the other kind fails the single-shot target of its
+measurement (the *N*-shot target where it has no single-shot records). A record
+more than 1 sample off is printed as a miss.
 
 The bottom range of a record is SURF_RANGE + WATER_PATH. A record reports a
 bottom when NO_BOTTOM is clear, and it is flagged when BOT_EDGE or SHALLOW
@@ -277,7 +423,10 @@ The false-bottom rate is taken over every record of the set. The range RMS is
 taken over the records that detect their bottom by rule 1, carry no flag and
 have a truth SNR of 20 dB or more. A flagged bottom is left out because its
 flag marks the position as unreliable. Every record with water under 1.5 m
-and a bottom at 20 dB or more must carry SHALLOW. The sets leave out depths
+and a bottom at 20 dB or more in the gate must carry SHALLOW, and no record
+without a bottom may carry it. The SHALLOW rate is printed per depth band (0
+to 0.15, 0.15 to 0.35, 0.35 to 0.75 and 0.75 to 1.5 m), on the bottoms of
+1.5 m or more and on the records without a bottom. The sets leave out depths
 from 1.45 to 1.6 m, where either outcome is right.
 
 In the weak sets, the detection rate is taken over the *N*-shot records
@@ -296,20 +445,32 @@ measurement followed by the target, as in the following table.
 ============ =============================================== =====================
 Target       Met when                                        Requirement
 ============ =============================================== =====================
-rms          Surface RMS ≤ 0.25 sample (surface), or bottom  Use case 2
-             range RMS ≤ 0.25 sample (bottom)
+rms          Surface RMS ≤ 0.25 sample over the single-shot  Use case 2
+             records (surface), or bottom range RMS ≤ 0.25
+             sample (bottom)
+sum_rms      Surface RMS ≤ 0.25 sample over the *N*-shot     Use case 2
+             records
+rms_L_H      Surface RMS ≤ 0.25 sample over the single-shot  Use case 2
+             records of a set from L to H dB (rms_20_23 to
+             rms_64_72, and rms_72_up)
+sum_rms_L_H  As rms_L_H, over the *N*-shot records of a set  Use case 2
 detect       Detection ≥ 95%                                 Use case 2
 false        False bottoms ≤ 1% of the records               Use case 2
 shallow      SHALLOW on every record under 1.5 m             Corner cases
+noshallow    No SHALLOW on a record without a bottom         Corner cases
 weak         Detection ≥ 90% of the *N*-shot records         Use case 4
 input        The record dumps and truth files of the         None
              measurement are complete and readable
 ============ =============================================== =====================
 
-For example, ``set_bottom_large_false`` is the false-bottom target of the
-large bottom set. A missed target fails ``make accuracy`` unless its name is
-listed in ``dv/tests/known_issues.txt``, and the report ends with ``N
-passed, N failed``. ``.ci/run`` runs ``make accuracy`` after ``make test``
+A band target exists for every band that holds records of its kind, and
+sum_rms only where a measurement holds *N*-shot records. For example,
+``set_bottom_large_false`` is the false-bottom target of the large bottom
+set, and ``set_surface_sum_nir_small_sum_rms_64_72`` the target of the
+16-shot sums from 64 to 72 dB in the small build's *N*-shot NIR set. A
+missed target fails ``make accuracy`` unless its name is listed in
+``dv/tests/known_issues.txt``, and the report ends with ``N passed, N
+failed``. ``.ci/run`` runs ``make accuracy`` after ``make test``
 on the records of that test run (section 4.4).
 
 4.4 Record Dumps
@@ -333,10 +494,8 @@ left from an older run or by a failed or killed test is therefore never
 measured.
 
 The set tests carry the word ``nocoverage`` in the test list, which leaves
-them out of ``make coverage``. Run in Verilator with line, branch and
-cover-point coverage, they hit no point in the RTL that the committed
-accuracy cases of the same build miss, and those cases stay in the coverage
-run.
+them out of ``make coverage``. The committed accuracy and bottom cases stay
+in the coverage run.
 
 5 Accumulator, Tracker and Sustained-Rate Tests
 ===============================================
@@ -534,22 +693,10 @@ range error of the detectors. A miss from the codes sent always fails. A
 miss from the exact geometry fails unless *case*\ ``_float64`` is listed in
 ``dv/tests/known_issues.txt``. The target ends with ``N passed, N failed``,
 and ``.ci/run`` runs it after ``make test`` on the dumps of that run, checked
-as in section 4.4. The results of ``make depth-accuracy`` are given in the
-following table.
-
-============ ========= ============= ============= ============= ================ ======
-Case         Records   Worst error,  Worst depth,  Worst offset, Against true     Result
-             with a    codes sent    exact (mm)    exact (mm)    depth (RMS,
-             bottom    (mm)                                      information)
-============ ========= ============= ============= ============= ================ ======
-depth_large  179       0.567         +0.644        +1.156        24.9 mm          Pass
-depth_small  180       0.551         +0.604        +0.854        30.2 mm          Pass
-============ ========= ============= ============= ============= ================ ======
-
-The records without a bottom (13 and 12) are all shots in water under
-1.31 m, and every one is flagged SHALLOW. They carry zero depth and offset
-and are not counted, so the measured depths start at 1.2 m (large) and
-1.25 m (small).
+as in section 4.4. For each case it prints the records with and without a
+bottom, the worst error from the codes sent, the worst depth and offset
+errors from the exact geometry, and the worst and RMS error against the true
+depth. Records without a bottom carry no depth and are not counted.
 
 The range unit's own testbench sweeps the whole range with ``make
 range-accuracy``. ``dv/unit/range/range_reference.py`` writes 2,792 vectors
@@ -724,15 +871,17 @@ Lines and branches of ``rtl/*.sv`` must each reach 90%. An exclusion in
 reach, each with its reason, and an exclusion that no longer covers an
 unreached line fails the target, so one that an edit has moved is found.
 Every cover point of ``dv/tests/cover_points.txt`` must be hit by a passing
-run. The target ends with ``N passed, N failed``. The figures of
-``make coverage`` are given in the following table.
+run. The waveform processor's checkers hold 19 of these points. The target
+ends with ``N passed, N failed``, and prints the figures of each measure.
+The targets of ``make coverage`` are given in the following table.
 
-============== ===================== =======
-Measure        Result                Target
-============== ===================== =======
-Runs           252 passed, 0 failed  All
-Lines          98.2% (2,785 / 2,836) 90%
-Branches       95.9% (1,202 / 1,254) 90%
-Cover points   18 of 18 hit          All
-Exclusions     7, 21 lines           Reasons
-============== ===================== =======
+============== =============================================================
+Measure        Target
+============== =============================================================
+Runs           Every run of the test list passes
+Lines          90%
+Branches       90%
+Cover points   Every point hit
+Exclusions     Each of the 7 exclusions covers an unreached line and gives
+               its reason
+============== =============================================================
