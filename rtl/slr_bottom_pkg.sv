@@ -54,7 +54,7 @@ package slr_bottom_pkg;
   localparam int unsigned FIT_AGES         = SURF_START_LATENCY + FIT_REACH_BEATS;
   localparam int unsigned FIT_STAGES       = 3;
   localparam int unsigned FIT_DIV_LATENCY  = FRAC_W + 1;
-  localparam int unsigned PHASE_STAGES     = 1;
+  localparam int unsigned PHASE_STAGES     = 2;
   localparam int unsigned PHASE_LATENCY    = FIT_STAGES + FIT_DIV_LATENCY + PHASE_STAGES;
   // verilog_format: on
 
@@ -233,6 +233,15 @@ package slr_bottom_pkg;
 
   // Samples of both lanes at ages 0 to FIT_AGES, as the start fit reads them
   typedef logic [FIT_AGES:0][NUM_LANES-1:0][BEAT_SAMPLES-1:0][FILT_W-1:0] fit_sample_t;
+
+  // Sums of the start phase and their range tests, ahead of the clamp
+  typedef struct packed {
+    logic signed [PHASE_SUM_W-1:0] phase;
+    logic signed [PHASE_SUM_W-1:0] phase_low;
+    logic signed [PHASE_SUM_W-1:0] phase_high;
+    logic                          pos_low;
+    logic                          pos_high;
+  } phase_sums_t;
 
   // Phase of the start, |p| and the sign of p
   typedef struct packed {

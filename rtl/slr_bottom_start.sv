@@ -113,6 +113,9 @@ module slr_bottom_start
   fit_operands_t [  NUM_LANES-1:0]                 fit_operands_s3;
   logic          [  NUM_LANES-1:0]                 div_out_valid;
   logic          [  NUM_LANES-1:0][    FRAC_W-1:0] div_out_quotient;
+  logic          [  NUM_LANES-1:0]                 sum_valid_s1;
+  phase_sums_t   [  NUM_LANES-1:0]                 phase_sums_next;
+  phase_sums_t   [  NUM_LANES-1:0]                 phase_sums_s1;
   logic          [  NUM_LANES-1:0]                 phase_ready_q;
   phase_t        [  NUM_LANES-1:0]                 phase_next;
   phase_t        [  NUM_LANES-1:0]                 phase_q;
@@ -361,7 +364,8 @@ module slr_bottom_start
   // --------------------------------------------------------------------------
 
   // p = clamp(pos - 256 s - LANE_OFFSET_green, -255, 255), where pos is the
-  // lane's position clamped to its range
+  // lane's position clamped to its range. The sums and their range tests take
+  // one stage and the choice and clamp the next, so each stage holds one adder.
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       logic        [     FRAC_W-1:0] magnitude;
@@ -375,8 +379,6 @@ module slr_bottom_start
         magnitude = '0;
       end
 
-      // The fraction's magnitude is added or subtracted, so each sum is one
-      // adder
       if (fit_operands_s3[lane].negative) begin
         pos_sum   = fit_operands_s3[lane].base - PHASE_SUM_W'(magnitude);
         phase_sum = fit_operands_s3[lane].phase_base - PHASE_SUM_W'(magnitude);
@@ -384,10 +386,38 @@ module slr_bottom_start
         pos_sum   = fit_operands_s3[lane].base + PHASE_SUM_W'(magnitude);
         phase_sum = fit_operands_s3[lane].phase_base + PHASE_SUM_W'(magnitude);
       end
-      if (pos_sum < 0) begin
-        phase_sum = fit_operands_s3[lane].phase_low;
-      end else if (pos_sum > POS_HIGH) begin
-        phase_sum = fit_operands_s3[lane].phase_high;
+      phase_sums_next[lane].phase      = phase_sum;
+      phase_sums_next[lane].phase_low  = fit_operands_s3[lane].phase_low;
+      phase_sums_next[lane].phase_high = fit_operands_s3[lane].phase_high;
+      phase_sums_next[lane].pos_low    = pos_sum < 0;
+      phase_sums_next[lane].pos_high   = pos_sum > POS_HIGH;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_valid_s1 <= '0;
+    end else begin
+      sum_valid_s1 <= div_out_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (div_out_valid[lane]) begin
+        phase_sums_s1[lane] <= phase_sums_next[lane];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      logic signed [PHASE_SUM_W-1:0] phase_sum;
+      phase_sum = phase_sums_s1[lane].phase;
+      if (phase_sums_s1[lane].pos_low) begin
+        phase_sum = phase_sums_s1[lane].phase_low;
+      end else if (phase_sums_s1[lane].pos_high) begin
+        phase_sum = phase_sums_s1[lane].phase_high;
       end
       if (phase_sum > PHASE_HIGH) begin
         phase_sum = PHASE_HIGH;
@@ -405,13 +435,13 @@ module slr_bottom_start
     end else if (line_start_gate) begin
       phase_ready_q <= '0;
     end else begin
-      phase_ready_q <= phase_ready_q | div_out_valid;
+      phase_ready_q <= phase_ready_q | sum_valid_s1;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (div_out_valid[lane]) begin
+      if (sum_valid_s1[lane]) begin
         phase_q[lane] <= phase_next[lane];
       end
     end
