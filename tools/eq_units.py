@@ -13,6 +13,8 @@ port where its net is in this sense the net of the port's source. Cells that
 the layout added are taken into the unit where they lie between its cells, or
 between such a net and its cells, except buffers on the way from a source,
 which are passed over so that the clock and reset trees are in no unit.
+Inputs whose source is a constant or the net of another input of the unit
+are listed as ties, which the proof gives both designs.
 """
 
 import argparse
@@ -870,7 +872,8 @@ def invert(traced, parity):
 # Cut
 # ------------------------------------------------------------------------------
 class Cut:
-    def __init__(self, text, cells, added, kinds, roots, moved, inversions, dead, rebuilt):
+    def __init__(self, text, cells, added, kinds, roots, moved, inversions, dead, rebuilt,
+                 ties=None):
         self.text = text
         self.cells = cells
         self.added = added
@@ -880,6 +883,7 @@ class Cut:
         self.inversions = inversions
         self.dead = dead            # outputs whose logic the layout removed
         self.rebuilt = rebuilt      # the same, read as their readers read them
+        self.ties = ties or {}      # input bit -> (input bit, inversion) or (constant, 0)
 
     def summary(self):
         buffers, inverters, others = self.kinds
@@ -891,7 +895,45 @@ class Cut:
                      f"({compact(self.rebuilt)})")
         if self.dead:
             text += f", {len(self.dead)} unread outputs left out ({compact(self.dead)})"
+        if self.ties:
+            text += f", {len(self.ties)} inputs tied to their source ({tie_text(self.ties)})"
         return text
+
+
+def tie_text(ties):
+    """Tied inputs as runs: those given a constant, then those given another
+    input of the same source, grouped by that input."""
+    parts = []
+    for value in ("1'b0", "1'b1"):
+        bits = [bit for bit, (source, _) in ties.items() if source == value]
+        if bits:
+            parts.append(f"{compact(bits)} = {value}")
+    by_source = defaultdict(list)
+    for bit, (source, inversion) in ties.items():
+        if not is_constant(source):
+            by_source[(source, inversion)].append(bit)
+    for (source, inversion), bits in by_source.items():
+        parts.append(f"{compact(bits)} = {'~' if inversion else ''}{source}")
+    return "; ".join(parts)
+
+
+def input_ties(bits, expected):
+    """Inputs that the flat netlist gives one value: an input whose source is a
+    constant is tied to it, and an input whose source is the net of an earlier
+    input, through inverters, is tied to that input with the inversions
+    between. Returns {input bit: (input bit or constant, inversion)}."""
+    ties = {}
+    first = {}
+    for bit in bits:
+        net, parity = expected[bit]
+        if is_constant(net):
+            ties[bit] = (net, 0)
+        elif net in first:
+            source, source_parity = first[net]
+            ties[bit] = (source, parity ^ source_parity)
+        else:
+            first[net] = (bit, parity)
+    return ties
 
 
 def compact(bits):
@@ -909,16 +951,18 @@ def compact(bits):
                      else f"{name}[{first}:{last}]" for name, first, last in runs)
 
 
-def live_wrapper(module, inner, dead, name=None):
+def live_wrapper(module, inner, dead, name=None, ties=None):
     """A module with the ports of module, named name or as module, around an
-    instance of inner, in which the outputs named in dead read 0. Both designs
-    of a proof get it."""
+    instance of inner, in which the outputs named in dead read 0 and the inputs
+    named in ties take the value of their source (input_ties). Both designs of
+    a proof get it."""
+    ties = ties or {}
     lines = [f"module {name or module.name}({', '.join(module.ports)});"]
     for port in module.ports:
         bounds = module.ranges.get(port)
         width = f" [{bounds[0]}:{bounds[1]}]" if bounds else ""
         lines.append(f"  {module.direction[port]}{width} {port};")
-    cut_ports = {bit.split("[")[0] for bit in dead}
+    cut_ports = {bit.split("[")[0] for bit in list(dead) + list(ties)}
     for port in module.ports:
         if port in cut_ports:
             bounds = module.ranges.get(port)
@@ -928,8 +972,13 @@ def live_wrapper(module, inner, dead, name=None):
                    for port in module.ports]
     lines.append(f"  {inner} unit (\n" + ",\n".join(connections) + "\n  );")
     for port in module.ports:
-        if port in cut_ports:
-            for bit in module.bits(port):
+        if port not in cut_ports:
+            continue
+        for bit in module.bits(port):
+            if module.direction[port] == "input":
+                source, inversion = ties.get(bit, (bit, 0))
+                lines.append(f"  assign unit_{bit} = {'~' if inversion else ''}{source};")
+            else:
                 source = "1'b0" if bit in dead else "unit_" + bit
                 lines.append(f"  assign {bit} = {source};")
     lines.append("endmodule")
@@ -1154,7 +1203,7 @@ def cut(design, instance, ports, expected, top=None, module_name=None):
              sum(1 for name, _ in order if design.cells[name][0] in library.inverters))
     kinds += (len(order) - kinds[0] - kinds[1],)
     return Cut("\n".join(lines) + "\n", len(unit), len(order), kinds, dict(roots), moved,
-               len(inversions), dead, rebuilt)
+               len(inversions), dead, rebuilt, input_ties(ports.bits("input"), expected))
 
 
 # ------------------------------------------------------------------------------

@@ -11,8 +11,10 @@ one of the units. The top level of the hierarchical netlist is proved with
 the units as boxes, and the connections of the flat netlist are compared
 with it. The flat netlist may be synthesized or routed. Where the layout
 removed the logic of a unit output that nothing reads, the output is left out
-of that unit's proof under a wrapper that both designs share. Only exit 0 of
-eqcheck passes. The last line is ``N passed, N failed``.
+of that unit's proof under a wrapper that both designs share, and inputs that
+the netlist gives one value (a constant, or the net of another input) are
+tied to it there. Only exit 0 of eqcheck passes. The last line is
+``N passed, N failed``.
 """
 
 import argparse
@@ -99,9 +101,9 @@ def name_boxes(folder, units):
 
 def prove(folder, instance, module, label, args, start, dead=None):
     """Runs eqcheck on folder/in/net.v against folder/in/ref.v, both with the
-    top module. Where the cut left outputs out (dead, a wrapper module text),
-    the reference is renamed like the cut and both designs are read under the
-    wrapper."""
+    top module. Where the cut left outputs out or tied inputs to their source
+    (dead, a wrapper module text), the reference is renamed like the cut and
+    both designs are read under the wrapper."""
     wrapper = None
     if dead:
         reference_path = folder / "in" / "ref.v"
@@ -196,10 +198,10 @@ def main():
         print(f"{instance}: {unit_cut.summary()}", flush=True)
         text = unit_cut.text
         wrapper = None
-        if unit_cut.dead:
+        if unit_cut.dead or unit_cut.ties:
             text = text.replace(f"module {module}(", f"module {module}__unit(", 1)
             wrapper = eq_units.live_wrapper(unit_ports[instance].module, f"{module}__unit",
-                                            unit_cut.dead, name=module)
+                                            unit_cut.dead, name=module, ties=unit_cut.ties)
         (folder / "in" / "net.v").write_text(text)
         if reference(folder, module, args, parameters=unit.parameters) != 0:
             result = (instance, label, None, 0.0, f"no reference, see {folder}/ref.log")
@@ -208,6 +210,10 @@ def main():
         if unit_cut.dead:
             result = result[:4] + (f"{result[4]}; unread outputs whose logic the layout "
                                    f"removed, left out: {eq_units.compact(unit_cut.dead)}",)
+        if unit_cut.ties:
+            result = result[:4] + (f"{result[4]}; inputs given the value of their source "
+                                   f"in the netlist, in both designs: "
+                                   f"{eq_units.tie_text(unit_cut.ties)}",)
         results.append(result)
 
     # The top level of the hierarchical netlist, with the units as boxes that
