@@ -1123,6 +1123,11 @@ module tb_bottom;
       gate_set.decay_step = 2'(round % 4);
       gate_noise = rand_range(50, 200);
       gate_set.bot_factor = FACTOR_W'(rand_range(600, 1600));
+      // The threshold stays above the +-30 of the baseline bins, so that only
+      // a residual of the backscatter or a return can widen the merged run
+      if (int'(gate_set.bot_factor) * gate_noise < 31 * 4096) begin
+        gate_set.bot_factor = FACTOR_W'((31 * 4096 + gate_noise - 1) / gate_noise);
+      end
       blank = rand_range(8, 60);
       gate_set.bot_blank = BLANK_W'(blank);
       gate_set.shallow_limit = 8'(rand_range(0, 4));
@@ -1315,7 +1320,9 @@ module tb_bottom;
       end
       // Without a blanking the first candidate bin's fit reads r(s), whose
       // decay is not moved
-      if (round % 8 == 3) blank = 0;
+      if (round % 8 == 3 && sign != 0) blank = 0;
+      // A centred pulse keeps both neighbours of its bin, so its phase is 0
+      if (sign == 0 && blank < 2 && round % 8 < 6) blank = 2;
       gate_set.bot_blank = BLANK_W'(blank);
       gate_set.shallow_limit = 8'(rand_range(0, 10));
       amp = rand_range(20000, 300000);
