@@ -16,7 +16,7 @@ blanked ratios are read at offset j - p / 256, and the entries are raised
 further until the moved table E covers every ratio of its own phase.
 
 ``decay_table()`` makes a table from given settings, mode and returns.
-``envelope()`` and ``surface_table()`` make the returns from stimulus waves.
+``surface_table()`` makes them from stimulus waves.
 """
 
 import dataclasses
@@ -148,23 +148,9 @@ def stimulus_returns(values, build, waves, positions, phases=PHASES):
                 yield samples, clip, noise, 1
 
 
-def envelope(values, gain_table, build, waves, positions, phases=PHASES):
-    """Largest ratio at every offset over the waves, positions and phases:
-    y(s + j) / y(s), or y(s + j) / A_r past BOT_BLANK with DECAY_MODE.REF.
-    Returns with no surface are skipped. PHASE needs the ratio of every
-    phase, which decay_table() and surface_table() keep."""
-    collected = Envelope(settings_copy(values, build), build)
-    if collected.search.phase:
-        raise ValueError("DECAY_MODE.PHASE is set: use surface_table()")
-    for samples, clip, noise, count in stimulus_returns(values, build, waves, positions, phases):
-        collected.add_gate(samples, clip, noise, count, gain_table)
-    return collected.ratio
-
-
 def surface_table(values, gain_table, build, waves, positions, phases=PHASES,
                   margin=DECAY_MARGIN):
-    """Decay table of the waves in the mode of values[DECAY_MODE]. Equal to
-    entries(envelope(...), DECAY_STEP, margin) when PHASE is 0."""
+    """Decay table of the waves in the mode of values[DECAY_MODE]."""
     returns = stimulus_returns(values, build, waves, positions, phases)
     return decay_table(values, build, gain_table, returns, margin=margin, skip_empty=True)
 

@@ -66,8 +66,7 @@ def surface_decay(values, table, build, waves=None, positions=None, margin=0.05)
         waves = [Wave(), Wave(nir_shift=0.4), Wave(nir=0.0)]
     if positions is None:
         positions = [0.1 * gate, 0.45 * gate, 0.8 * gate]
-    ratio = calibration.envelope(values, table, build, waves, positions)
-    return calibration.entries(ratio, values[regs.DECAY_STEP], margin)
+    return calibration.surface_table(values, table, build, waves, positions, margin=margin)
 
 
 def nav_seed(scn):
