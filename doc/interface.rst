@@ -465,11 +465,12 @@ The start amplitude is *A* = max(0, *y*\ (*s*)). The reference amplitude
 blanked bin, or 0 when that bin lies beyond S − 1. For every bin *b* = *s* +
 *j* (*j* ≥ 0) the residual is
 
-    r(b) = y(b) − floor(A × E(j) / 65536)          for j ≤ BOT_BLANK
+    r(b) = y(b) − floor(A × E(j) / 32768)          for j ≤ BOT_BLANK
 
-    r(b) = y(b) − floor(A\ :sub:`r` × D(j) / 65536)     for j > BOT_BLANK
+    r(b) = y(b) − floor(A\ :sub:`r` × D(j) / 32768)     for j > BOT_BLANK
 
-where *D* is read from the decay table (1,024 unsigned Q0.16 entries) with
+where *D* is read from the decay table (1,024 unsigned Q1.15 entries, ratios
+from 0 to 2 − 2\ :sup:`−15`) with
 2^\ ``DECAY_STEP`` bins per entry and interpolated as *G* in section 5.2.
 *E* = *D* when ``DECAY_MODE.PHASE`` is 0. When it is 1, *E* is *D* moved by
 the start's phase, the distance in 1/256 bin from bin *s* to the start lane's
@@ -491,6 +492,18 @@ is flagged SHALLOW when it exceeds ``SHALLOW_LIMIT``, because a bottom that
 close to the surface merges with the surface return and cannot be a
 candidate.
 
+A table made by the procedure below leaves a return without a bottom no
+above bin in the blanking when thr\ :sub:`b` is 6σ or more of the filtered
+noise, so ``SHALLOW_LIMIT`` 0 is used there to flag merged water: a bottom
+is then found as soon as its residual in one blanked bin exceeds
+thr\ :sub:`b`. The reset value of 3 tolerates three bins of leftovers, for
+thresholds under 6σ or tables made from fewer returns, at the cost of
+bottoms within about 3 samples of water path, whose residual above
+thr\ :sub:`b` is often only two or three bins wide. Bottoms within about 2
+samples only widen the surface return, which raises *A* with them, and the
+backscatter that the table subtracts ends at the bottom, so many of them
+leave no above bin at any limit.
+
 The decay table describes a return without a bottom. Offsets 0 to
 ``BOT_BLANK`` hold the surface return with its backscatter relative to *A*,
 and later offsets hold the backscatter relative to *A*\ :sub:`r` (relative to
@@ -505,15 +518,17 @@ sections 5.2 to 5.5. Returns whose *A* (or *A*\ :sub:`r` past the blanking) is
 0 are left out. Each entry is first the largest ratio that any of them gives
 at its offset, *y*\ (*s* + *j*) / *A* inside the blanking (read at offset
 *j* − *p* / 256 when ``PHASE`` is 1) and *y*\ (*s* + *j*) / *A*\ :sub:`r`
-past it, raised by 5% and rounded up. Entries are then raised until 65536
-*y*\ (*s* + *j*) ≤ *A* *E*\ (*j*) inside the blanking and 65536 *y*\ (*s* +
+past it, raised by 5% and rounded up. Entries are then raised until 32768
+*y*\ (*s* + *j*) ≤ *A* *E*\ (*j*) inside the blanking and 32768 *y*\ (*s* +
 *j*) ≤ *A*\ :sub:`r` *D*\ (*j*) past it hold for every return and every
 integer *j*. The subtraction then leaves no positive residual from the
 return's shape, and thr\ :sub:`b` covers the baseline noise. What remains is
 the shot noise of a strong surface return and its backscatter (and, with
 ``REF``, the noise of the reference bin), which thr\ :sub:`b` does not
 include, ratios of returns that the table was not made from, and ratios
-above 65535 / 65536, which no entry holds. A table made from clipped and
+above 65535 / 32768, which no entry holds. Ratios above 1 occur next to the
+start bin, where the green return peaks after bin *s*, and in strong
+backscatter. A table made from clipped and
 unclipped returns together covers the larger, clipped tail, so it subtracts
 more than an unclipped return leaves and the merged width sees less.
 
