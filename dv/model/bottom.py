@@ -45,6 +45,8 @@ WATER_PATH_LIMIT = (1 << 18) - 1
 AMP_LIMIT = 0xFFFF
 TABLE_LAST = 1023
 WINDOW_LIMIT = 32
+# Decay-table entries are unsigned Q1.15
+DECAY_SHIFT = 15
 
 LANE_NIR = "nir"
 LANE_GREEN = "green"
@@ -313,9 +315,9 @@ def search(y, gain, noise, settings, decay, green, nir):
     residual = np.zeros(gate, dtype=np.int64)
     blanked = min(length, settings.blank + 1)
     residual[start:start + blanked] = (y[start:start + blanked]
-                                       - ((amplitude * moved[:blanked]) >> 16))
+                                       - ((amplitude * moved[:blanked]) >> DECAY_SHIFT))
     residual[start + blanked:] = (y[start + blanked:]
-                                  - ((reference * curve[blanked:length]) >> 16))
+                                  - ((reference * curve[blanked:length]) >> DECAY_SHIFT))
     above = np.zeros(gate, dtype=bool)
     above[start:] = residual[start:] > threshold[start:]
     result.residual = residual

@@ -31,7 +31,8 @@ from regs import FIGURES, Settings
 from stimulus import return_shape
 
 ENTRY_LIMIT = 0xFFFF
-UNIT = 65536
+# Decay-table entries are unsigned Q1.15
+UNIT = 1 << bottom.DECAY_SHIFT
 PHASES = 8
 # Channel noise estimate (Q12.4) of the baseline window for the waves' noise
 # of 4 counts: 63 differences of mean 4.51 over 4
