@@ -154,6 +154,8 @@ class Plan:
     surface_over_bottom: tuple = None   # green and NIR surface over the bottom peak
     bottom_counts: tuple = None         # bottom peak instead of the segment's SNR
     levels: int = None       # surface and backscatter levels of the decay calibration
+    bot_margin: float = BOT_MARGIN  # BOT_FACTOR in filtered-noise deviations
+    window: int = None       # SURF_WINDOW, when not the surface cases' own
 
     @property
     def shots(self):
@@ -302,15 +304,15 @@ def noise_codes(instrument):
                     dtype=np.int64)
 
 
-def bottom_factor(instrument, weights, coefficients, shift):
-    """BOT_FACTOR (Q8.8) for BOT_MARGIN filtered-noise deviations, as SURF_FACTOR."""
+def bottom_factor(instrument, weights, coefficients, shift, margin=BOT_MARGIN):
+    """BOT_FACTOR (Q8.8) for margin filtered-noise deviations, as SURF_FACTOR."""
     green = instrument.green
     sigmas = np.array([channel_sigma(instrument.channels[c]) for c in green])
     w = np.array([weights[c] for c in green], dtype=np.float64)
     noise_rms = math.sqrt(float((w ** 2) @ (sigmas ** 2)))
     estimate = gen_accuracy.noise_estimate_ratio() * float(w @ sigmas)
     energy = math.sqrt(float(coefficients @ coefficients))
-    code = int(round(256.0 * BOT_MARGIN * energy * noise_rms / (2 ** shift * estimate)))
+    code = int(round(256.0 * margin * energy * noise_rms / (2 ** shift * estimate)))
     if code > 0xFFFF:
         raise ValueError("BOT_FACTOR does not fit 16 bits")
     return code
@@ -325,7 +327,7 @@ def settings_for(plan):
         regs.SHOTS: plan.segments[0].shots,
         regs.BOT_BLANK: plan.blank,
         regs.BOT_FACTOR: bottom_factor(instrument, plan.weights, surface.coefficients,
-                                       green_shift),
+                                       green_shift, plan.bot_margin),
         regs.BOT_WIDTH: WIDTH_MIN | WIDTH_MAX << 8,
         regs.BOT_CONF_MIN: CONF_MIN,
         regs.SHALLOW_LIMIT: plan.shallow_limit,
@@ -335,6 +337,8 @@ def settings_for(plan):
     # without one keep the register program they had before the register
     if plan.decay_mode:
         values[regs.DECAY_MODE] = plan.decay_mode
+    if plan.window is not None:
+        values[regs.SURF_WINDOW] = plan.window
     setup = Setup(values, surface.table, None, surface.lag)
     setup.decay = decay_table(plan, instrument, setup)
     return setup
