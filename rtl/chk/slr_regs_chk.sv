@@ -301,6 +301,8 @@ module slr_regs_chk
   assign table_ack = {bottom_regs_table_rsp.ack, gain_regs_table_rsp.ack};
 
   for (genvar table_index = 0; table_index < TABLES; table_index++) begin : g_table
+    // Only a write must hold its data. A read leaves wdata unused, and wdata
+    // follows the W register, which any W handshake loads while a read waits.
     a_table_req_held :
     assert property (@(posedge clk) disable iff (!rst_n)
         table_req[table_index].req && !table_ack[table_index] |=>
@@ -308,9 +310,9 @@ module slr_regs_chk
         table_req[table_index].we
     ) && $stable(
         table_req[table_index].addr
-    ) && $stable(
+    ) && (!table_req[table_index].we || $stable(
         table_req[table_index].wdata
-    ))
+    )))
     else
       $error("slr_regs: table %0d request dropped or changed before its acknowledge", table_index);
 

@@ -150,14 +150,15 @@ module slr_table_rd_chk #(
     $error("slr_table_rd: sw_req dropped before sw_ack");
   end
 
+  // A read leaves sw_wdata unused, so only a write must hold it
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n) sw_req && !sw_ack |=> $stable(
       sw_we
   ) && $stable(
       sw_addr
-  ) && $stable(
+  ) && (!sw_we || $stable(
       sw_wdata
-  ))
+  )))
   else begin
     failures++;
     $error("slr_table_rd: software request changed before sw_ack");
