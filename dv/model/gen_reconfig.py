@@ -1741,6 +1741,104 @@ def case_table_swap_read(build, name, seed):
 
 
 # ------------------------------------------------------------------------------
+# table_read_write: table reads beside writes of the same word or of a setting
+# (sections 8.1 and 8.6)
+# ------------------------------------------------------------------------------
+# AR handshake of each read relative to the cycle X of the write, in which AW
+# and W are both taken
+READ_WRITE_OFFSETS = tuple(range(-4, 5))
+# Cycles from one read and write pair to the next
+PAIR_SPACING = 100
+
+
+def fresh_word(rng, *taken):
+    """A table word with no zero half that differs from every word given."""
+    while True:
+        word = int(rng.integers(1, 1 << 16)) | int(rng.integers(1, 1 << 16)) << 16
+        if word not in taken:
+            return word
+
+
+def case_table_read_write(build, name, seed):
+    large = build == "large"
+    scn, base, start = start_traffic(build, name, seed, 60000)
+    gate = scn.figures.gate
+    period = 900 if large else 600
+    surfaces = Surfaces(scn.rng, gate)
+    factor = base[regs.BOT_FACTOR]
+
+    # The loaded tables are active after the setup commit, so the word under
+    # test is first written into the inactive bank, where it is then known
+    scn.next_op = max(scn.next_op, start + 200)
+    windows = {"gain": regs.GAIN_TABLE + 4 * 37, "decay": regs.DECAY_TABLE + 4 * 138}
+    current = {}
+    for window, address in windows.items():
+        current[window] = fresh_word(scn.rng)
+        scn.write(address, current[window], resp=OKAY)
+
+    # One pair per window, target and offset: a read of the word with its AR
+    # handshake in X + offset and a write in X of either the same word or
+    # BOT_FACTOR
+    plans = []
+    clock = scn.next_op + 8
+    cases = [(window, target, offset) for window in windows for target in ("word", "setting")
+             for offset in READ_WRITE_OFFSETS]
+    for window, target, offset in cases:
+        address = windows[window]
+        x = clock - min(offset, 0)
+        if target == "word":
+            written = fresh_word(scn.rng, current[window])
+            write_address = address
+            expect = current[window] if offset <= 0 else written
+        else:
+            factor = (factor + 97) & 0xFFFF
+            written = factor
+            write_address = regs.BOT_FACTOR
+            expect = current[window]
+        if offset < 0:
+            read = scn.read(address, at=x + offset)
+            write = scn.write(write_address, written, at=x, resp=OKAY, beside=read)
+        else:
+            write = scn.write(write_address, written, at=x, resp=OKAY)
+            read = scn.read(address, at=x + offset, beside=write)
+        plans.append(dict(window=window, target=target, offset=offset, read=read, write=write,
+                          expect=expect, written=written))
+        if target == "word":
+            current[window] = written
+        clock = x + PAIR_SPACING
+    scn.next_op = max(scn.next_op, clock)
+    factor_read = scn.read(regs.BOT_FACTOR)
+    for address in windows.values():
+        scn.read(address)
+
+    # Shots run under the register traffic, so the table readers stream the
+    # active banks while software reaches the inactive ones
+    for index, trigger in enumerate(range(start, scn.next_op + period, period)):
+        scn.trigger(trigger, surfaces.wave(index))
+
+    def checks(result):
+        ops = {id(op): op for op in result.ops}
+        for plan in plans:
+            label = f"{plan['window']} read at X{plan['offset']:+d} beside a {plan['target']} write"
+            read, write = ops[id(plan["read"])], ops[id(plan["write"])]
+            require(read.cycle - write.cycle == plan["offset"], f"{label}: AR cycle")
+            require(write.resp == OKAY, f"{label}: write answered OKAY")
+            require(read.resp == OKAY and read.mask == 0xFFFFFFFF, f"{label}: answered in full")
+            # Section 8.6: a read taken in or before the cycle of the write
+            # returns the word before it
+            require(read.expect == plan["expect"], f"{label}: word {read.expect:08x}")
+        last_word = {plan["window"]: plan["written"] for plan in plans if plan["target"] == "word"}
+        final = [op for op in result.ops if op.kind == "R" and op.cycle > factor_read.cycle
+                 and op.address in windows.values()][:len(windows)]
+        require([op.expect for op in final] == [last_word[w] for w in windows], "final words")
+        require(ops[id(factor_read)].expect == factor, "BOT_FACTOR after the writes")
+        require(len(result.shots) >= 4 and all(s.record is not None for s in result.shots),
+                "records under the register traffic")
+        sequences_one_generation(result)
+    return complete(scn, checks)
+
+
+# ------------------------------------------------------------------------------
 # reconfig_defaults: settings after each reset, DECAY_MODE strobes and commit
 # ------------------------------------------------------------------------------
 def read_settings(scn):
@@ -1832,6 +1930,7 @@ CASE_TABLE = {
     "invalid": case_invalid,
     "skew": case_skew,
     "table_swap_read": case_table_swap_read,
+    "table_read_write": case_table_read_write,
     "reconfig_defaults": case_reconfig_defaults,
 }
 RANDOM_SEEDS = (1, 2, 3)

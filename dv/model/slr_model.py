@@ -401,11 +401,14 @@ class Model:
     # --------------------------------------------------------------------------
     def run(self):
         case = self.case
+        # A read and a write may share a cycle, because AR and AW/W are
+        # independent channels (section 8.1)
         ops_at = {}
         for op in case.ops:
-            if op.cycle in ops_at:
-                raise ModelError(f"two register operations in cycle {op.cycle}")
-            ops_at[op.cycle] = op
+            due = ops_at.setdefault(op.cycle, [])
+            if any(other.kind == op.kind for other in due):
+                raise ModelError(f"two register {op.kind} operations in cycle {op.cycle}")
+            due.append(op)
         self.check_op_spacing(case.ops)
 
         was_dead = False
@@ -424,8 +427,7 @@ class Model:
             if not self.enable:
                 self.enable_was_zero = True
 
-            op = ops_at.get(cycle)
-            if op is not None:
+            for op in ops_at.get(cycle, ()):
                 self.issue(op, cycle)
 
             level = self.trigger[cycle]
@@ -865,15 +867,19 @@ class Model:
     # Register port (sections 8.1 to 8.6)
     # --------------------------------------------------------------------------
     def check_op_spacing(self, ops):
-        previous = None
+        """The testbench keeps one read and one write in flight, so each
+        operation leaves room for the response of the one of its kind before
+        it."""
+        previous = {}
         for op in ops:
-            if previous is not None:
-                kind, _ = regs.decode(previous.address, self.figures)
+            last = previous.get(op.kind)
+            if last is not None:
+                kind, _ = regs.decode(last.address, self.figures)
                 gap = 32 if kind in ("gain", "decay") else 2
-                if op.cycle - previous.cycle < gap:
+                if op.cycle - last.cycle < gap:
                     raise ModelError(f"register operation at {op.cycle} follows"
-                                     f" {previous.cycle} by less than {gap} cycles")
-            previous = op
+                                     f" {last.cycle} by less than {gap} cycles")
+            previous[op.kind] = op
         for op in ops:
             for start, length in self.case.resets:
                 if start - 4 <= op.cycle < start + length + 2:

@@ -177,17 +177,24 @@ class Scenario:
     # --------------------------------------------------------------------------
     # Register program
     # --------------------------------------------------------------------------
-    def op(self, kind, address, data=0, strobe=0xF, at=None, resp=None, note=""):
+    def op(self, kind, address, data=0, strobe=0xF, at=None, resp=None, note="", beside=None):
+        """Operation in cycle at, after every earlier one has been answered,
+        or with beside, an operation of the other kind already placed, in
+        flight together with that one."""
         if at is None:
             at = self.next_op
-        if at < self.next_op:
+        if beside is not None:
+            if beside.kind == kind or at < beside.cycle:
+                raise ValueError(f"{self.case.name}: {kind} at {at} cannot run beside"
+                                 f" {beside.kind} at {beside.cycle}")
+        elif at < self.next_op:
             raise ValueError(f"{self.case.name}: operation at {at} before {self.next_op}")
         operation = AxilOp(at, kind, address, data & 0xFFFFFFFF, strobe, note=note)
         self.case.ops.append(operation)
         if resp is not None:
             self.intent[id(operation)] = resp
         table = address >= regs.GAIN_TABLE
-        self.next_op = at + (TABLE_GAP if table else REGISTER_GAP)
+        self.next_op = max(self.next_op, at + (TABLE_GAP if table else REGISTER_GAP))
         return operation
 
     def write(self, address, data, **options):

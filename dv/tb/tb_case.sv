@@ -221,8 +221,10 @@ module tb_case
     string      kind;
     operation_t operation;
     longint     previous;
+    bit         previous_write;
 
-    previous    = -1;
+    previous       = -1;
+    previous_write = 1'b0;
     line_number = 0;
     file = $fopen({folder, "/axil.txt"}, "r");
     if (file == 0) begin
@@ -247,7 +249,10 @@ module tb_case
         `TB_ERROR(("axil.txt:%0d: cannot read '%s'", line_number, line))
         continue;
       end
-      if (operation.cycle <= previous || operation.cycle < 0) begin
+      // A read and a write may share a cycle, because AR and AW/W are
+      // separate channels
+      if (operation.cycle < previous || operation.cycle < 0 ||
+          (operation.cycle == previous && operation.write == previous_write)) begin
         `TB_ERROR(("axil.txt:%0d: cycle %0d does not follow cycle %0d", line_number,
                    operation.cycle, previous))
       end
@@ -255,7 +260,8 @@ module tb_case
         `TB_ERROR(("axil.txt:%0d: response %0d is neither 0 nor 2", line_number,
                    operation.resp))
       end
-      previous = operation.cycle;
+      previous       = operation.cycle;
+      previous_write = operation.write;
       operations.push_back(operation);
     end
     $fclose(file);
@@ -370,11 +376,14 @@ module tb_case
     int unsigned random_state;
     int          next_operation;
     int          next_beat;
-    bit          waiting;
+    bit          write_waiting;
+    bit          read_waiting;
     bit          aw_taken;
     bit          w_taken;
     bit          ar_taken;
-    operation_t  current;
+    operation_t  write_op;
+    operation_t  read_op;
+    operation_t  due;
     longint      at;
 
     active         = $value$plusargs("case=%s", folder);
@@ -420,55 +429,57 @@ module tb_case
       next_beat      = 0;
       drive_nav(FIRST_CYCLE, next_beat);
       next_operation = 0;
-      waiting        = 1'b0;
+      write_waiting  = 1'b0;
+      read_waiting   = 1'b0;
       aw_taken       = 1'b0;
       w_taken        = 1'b0;
       ar_taken       = 1'b0;
-      current        = '{default: 0};
+      write_op       = '{default: 0};
+      read_op        = '{default: 0};
 
       forever begin
         @(posedge clk);
         at = cycle;
 
-        // Handshakes and responses of this cycle
-        if (waiting) begin
-          if (current.write) begin
-            if (s_axil_awvalid && s_axil_awready) aw_taken = 1'b1;
-            if (s_axil_wvalid && s_axil_wready) w_taken = 1'b1;
-            if (at == current.cycle && !(aw_taken && w_taken)) begin
-              `TB_ERROR(("cycle %0d: axil.txt:%0d write to 0x%0h not taken in its cycle (awready %0b, wready %0b)",
-                         at, current.line, current.addr, s_axil_awready, s_axil_wready))
+        // Handshakes and responses of this cycle. One write and one read
+        // may be in flight together.
+        if (write_waiting) begin
+          if (s_axil_awvalid && s_axil_awready) aw_taken = 1'b1;
+          if (s_axil_wvalid && s_axil_wready) w_taken = 1'b1;
+          if (at == write_op.cycle && !(aw_taken && w_taken)) begin
+            `TB_ERROR(("cycle %0d: axil.txt:%0d write to 0x%0h not taken in its cycle (awready %0b, wready %0b)",
+                       at, write_op.line, write_op.addr, s_axil_awready, s_axil_wready))
+          end
+          if (s_axil_bvalid && s_axil_bready) begin
+            if (!(aw_taken && w_taken)) begin
+              `TB_ERROR(("cycle %0d: write response before the write was taken", at))
             end
-            if (s_axil_bvalid && s_axil_bready) begin
-              if (!(aw_taken && w_taken)) begin
-                `TB_ERROR(("cycle %0d: write response before the write was taken", at))
-              end
-              if (s_axil_bresp !== current.resp) begin
-                `TB_ERROR(("cycle %0d: axil.txt:%0d write 0x%0h to 0x%0h answered %0d, expected %0d",
-                           at, current.line, current.data, current.addr, s_axil_bresp,
-                           current.resp))
-              end
-              waiting = 1'b0;
+            if (s_axil_bresp !== write_op.resp) begin
+              `TB_ERROR(("cycle %0d: axil.txt:%0d write 0x%0h to 0x%0h answered %0d, expected %0d",
+                         at, write_op.line, write_op.data, write_op.addr, s_axil_bresp,
+                         write_op.resp))
             end
-          end else begin
-            if (s_axil_arvalid && s_axil_arready) ar_taken = 1'b1;
-            if (at == current.cycle && !ar_taken) begin
-              `TB_ERROR(("cycle %0d: axil.txt:%0d read of 0x%0h not taken in its cycle",
-                         at, current.line, current.addr))
+            write_waiting = 1'b0;
+          end
+        end
+        if (read_waiting) begin
+          if (s_axil_arvalid && s_axil_arready) ar_taken = 1'b1;
+          if (at == read_op.cycle && !ar_taken) begin
+            `TB_ERROR(("cycle %0d: axil.txt:%0d read of 0x%0h not taken in its cycle",
+                       at, read_op.line, read_op.addr))
+          end
+          if (s_axil_rvalid && s_axil_rready) begin
+            if (!ar_taken) `TB_ERROR(("cycle %0d: read response before the read was taken", at))
+            if (s_axil_rresp !== read_op.resp) begin
+              `TB_ERROR(("cycle %0d: axil.txt:%0d read of 0x%0h answered %0d, expected %0d",
+                         at, read_op.line, read_op.addr, s_axil_rresp, read_op.resp))
             end
-            if (s_axil_rvalid && s_axil_rready) begin
-              if (!ar_taken) `TB_ERROR(("cycle %0d: read response before the read was taken", at))
-              if (s_axil_rresp !== current.resp) begin
-                `TB_ERROR(("cycle %0d: axil.txt:%0d read of 0x%0h answered %0d, expected %0d",
-                           at, current.line, current.addr, s_axil_rresp, current.resp))
-              end
-              if ((s_axil_rdata & current.mask) !== (current.data & current.mask)) begin
-                `TB_ERROR(("cycle %0d: axil.txt:%0d read of 0x%0h gave 0x%08h, expected 0x%08h under mask 0x%08h",
-                           at, current.line, current.addr, s_axil_rdata, current.data,
-                           current.mask))
-              end
-              waiting = 1'b0;
+            if ((s_axil_rdata & read_op.mask) !== (read_op.data & read_op.mask)) begin
+              `TB_ERROR(("cycle %0d: axil.txt:%0d read of 0x%0h gave 0x%08h, expected 0x%08h under mask 0x%08h",
+                         at, read_op.line, read_op.addr, s_axil_rdata, read_op.data,
+                         read_op.mask))
             end
+            read_waiting = 1'b0;
           end
         end
 
@@ -477,27 +488,34 @@ module tb_case
         // Inputs of the next cycle
         drive_inputs(at + 1, random_state);
         drive_nav(at + 1, next_beat);
-        if (next_operation < operations.size() && operations[next_operation].cycle == at + 1) begin
-          if (waiting) begin
+        while (next_operation < operations.size() && operations[next_operation].cycle == at + 1) begin
+          due = operations[next_operation];
+          if (due.write ? write_waiting : read_waiting) begin
             `TB_ERROR(("cycle %0d: axil.txt:%0d is due while axil.txt:%0d waits for its response",
-                       at + 1, operations[next_operation].line, current.line))
+                       at + 1, due.line, due.write ? write_op.line : read_op.line))
           end
-          current  = operations[next_operation];
-          waiting  = 1'b1;
-          aw_taken = !current.write;
-          w_taken  = !current.write;
-          ar_taken = current.write;
+          if (due.write) begin
+            write_op      = due;
+            write_waiting = 1'b1;
+            aw_taken      = 1'b0;
+            w_taken       = 1'b0;
+          end else begin
+            read_op      = due;
+            read_waiting = 1'b1;
+            ar_taken     = 1'b0;
+          end
           next_operation++;
         end
-        s_axil_awaddr  <= current.addr;
-        s_axil_wdata   <= current.data;
-        s_axil_wstrb   <= current.strb;
-        s_axil_araddr  <= current.addr;
-        s_axil_awvalid <= waiting && !aw_taken;
-        s_axil_wvalid  <= waiting && !w_taken;
-        s_axil_arvalid <= waiting && !ar_taken;
+        s_axil_awaddr  <= write_op.addr;
+        s_axil_wdata   <= write_op.data;
+        s_axil_wstrb   <= write_op.strb;
+        s_axil_araddr  <= read_op.addr;
+        s_axil_awvalid <= write_waiting && !aw_taken;
+        s_axil_wvalid  <= write_waiting && !w_taken;
+        s_axil_arvalid <= read_waiting && !ar_taken;
 
-        if (at + 1 >= case_cycles && next_operation == operations.size() && !waiting) begin
+        if (at + 1 >= case_cycles && next_operation == operations.size() && !write_waiting &&
+            !read_waiting) begin
           if (!done && next_beat < nav_beats.size()) begin
             `TB_ERROR(("cycle %0d: %0d nav beats not taken, the first from nav.txt:%0d", at,
                        nav_beats.size() - next_beat, nav_beats[next_beat].line))
