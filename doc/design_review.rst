@@ -84,9 +84,10 @@ working cases through the interface specification alone. That review gave
 DR-18 to DR-24. Faults found later in the bottom search and the register
 port gave DR-25 to DR-28. The decay modes that fix DR-25 and DR-26 were
 reviewed in the same way, from the requirements and the interface
-specification alone, and that review gave DR-29 to DR-38. Where a finding has
-no fix, the known-issue list of the README carries it. The findings are given
-in the following table.
+specification alone, and that review gave DR-29 to DR-38. A later fault in
+the table checkers of the register port gave DR-39. Where a finding has no
+fix, the known-issue list of the README carries it. The findings are given in
+the following table.
 
 ====== ======== ============================================= ============================================= ========================================
 Id     Severity Failing case                                  Fix                                           Covered by
@@ -191,6 +192,12 @@ DR-37  Low      The half plateau of a clipped return in the   Given as sigma sqr
                 window rule was undefined.                    (section 5.4).
 DR-38  Low      A start held at m_nir +- 16 makes p clamp     The lane offset bound for the clamp is        Reading of section 5.5
                 silently.                                     stated (section 5.5).
+DR-39  Medium   A table-window read with its AR handshake in  The table checkers of the register unit and   ``table_read_write_*``
+                X - 3 or X - 2 beside a W handshake in X, to  of both table readers hold the data of a
+                the same word or to BOT_FACTOR. The request's write request only.
+                wdata follows the W register, and two
+                checkers demanded it stable for reads as well
+                and stopped the run.
 ====== ======== ============================================= ============================================= ========================================
 
 3 Budgets

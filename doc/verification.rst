@@ -80,10 +80,13 @@ without a word drives ``adc_trigger`` 0, ``adc_valid`` all 1, ``t0_valid`` 1,
 ------------
 
 Each line is one operation, with hex fields, the cycle included. The testbench issues each
-operation in the cycle given, with AW and W together, and waits for its
-response before the next one. A register write issued in cycle *x* takes
-effect in cycle *x* + 1. The generator leaves at least 2 cycles between
-register operations and 32 cycles after a table access.
+operation in the cycle given, with AW and W together, and keeps at most one
+write and one read in flight, so a read may share a cycle with a write or
+wait beside it. Lines are in cycle order, and a write and a read of one cycle
+may stand in either order. A register write issued in cycle *x* takes
+effect in cycle *x* + 1. The generator leaves at least 2 cycles after a
+register operation and 32 cycles after a table access before the next
+operation of the same kind.
 
 ========================================= ====================================
 Line                                      Operation
@@ -179,6 +182,11 @@ table_swap_read_*    Gain and decay window reads with their AR handshake in
                      the commit swaps (interface specification, section 8.6). A
                      read from *G* − 2 on must return the new inactive bank and
                      one in *G* − 3 the old one.
+table_read_write_*   Gain and decay window reads with their AR handshake in
+                     each cycle from *X* − 4 to *X* + 4 of a write in cycle *X*
+                     of the same word or of BOT_FACTOR, where a read up to *X*
+                     returns the word before the write (interface
+                     specification, section 8.6).
 reconfig_defaults_*  Every setting read after the initial reset and again after
                      a reset that follows the records. DECAY_MODE and
                      GROUP_INDEX are written with partial strobes and read
