@@ -492,17 +492,21 @@ is flagged SHALLOW when it exceeds ``SHALLOW_LIMIT``, because a bottom that
 close to the surface merges with the surface return and cannot be a
 candidate.
 
-A table made by the procedure below leaves a return without a bottom no
-above bin in the blanking when thr\ :sub:`b` is 6σ or more of the filtered
-noise, so ``SHALLOW_LIMIT`` 0 is used there to flag merged water: a bottom
-is then found as soon as its residual in one blanked bin exceeds
-thr\ :sub:`b`. The reset value of 3 tolerates three bins of leftovers, for
-thresholds under 6σ or tables made from fewer returns, at the cost of
-bottoms within about 3 samples of water path, whose residual above
-thr\ :sub:`b` is often only two or three bins wide. Bottoms within about 2
-samples only widen the surface return, which raises *A* with them, and the
-backscatter that the table subtracts ends at the bottom, so many of them
-leave no above bin at any limit.
+``SHALLOW_LIMIT`` 0 sets SHALLOW as soon as one blanked bin is above. It
+serves where the table is made by the procedure below from the survey's own
+returns and thr\ :sub:`b` is 6σ or more, σ being the standard deviation of
+*y* in a gate without returns. A return without a bottom then leaves above
+bins only where the shot noise of its surface and backscatter exceeds the
+table's 5% margin. The reset value of 3 tolerates up to three such bins, or
+the leftovers of a lower threshold, and needs a brighter bottom than limit 0
+at the same distance. A merged bottom leaves above bins when its own return
+outweighs the rise of *A* that it causes and the backscatter that the table
+subtracts but that ends at the bottom. For pulses of 2 samples σ and a bottom
+of a third of the green surface this holds from about 2 samples of water
+path, and closer to the surface only for brighter bottoms. At limit 0 a
+resolved bottom whose rising edge still lies in the blanking also sets
+SHALLOW, up to about σ\ :sub:`f` sqrt(2 ln *R*) bins past it for a bottom
+*R* times thr\ :sub:`b`, and the record then carries the bottom as well.
 
 The decay table describes a return without a bottom. Offsets 0 to
 ``BOT_BLANK`` hold the surface return with its backscatter relative to *A*,
@@ -521,15 +525,23 @@ at its offset, *y*\ (*s* + *j*) / *A* inside the blanking (read at offset
 past it, raised by 5% and rounded up. Entries are then raised until 32768
 *y*\ (*s* + *j*) ≤ *A* *E*\ (*j*) inside the blanking and 32768 *y*\ (*s* +
 *j*) ≤ *A*\ :sub:`r` *D*\ (*j*) past it hold for every return and every
-integer *j*. The subtraction then leaves no positive residual from the
-return's shape, and thr\ :sub:`b` covers the baseline noise. What remains is
+integer *j*. An entry is held at 65535, where the raising stops. Returns
+whose largest ratio raised by 5% exceeds 65535 / 32768 are left out, because
+no entry holds them and they would raise the whole table over every other
+return. Such ratios come from an NIR start over a weak or absent green
+surface under backscatter, and those records keep the excess as residual,
+which can set SHALLOW. The 5% margin holds at each entry's own offset, and
+between entries, where ``DECAY_STEP`` or ``PHASE`` interpolates, the raising
+alone keeps the residual of the table's returns at or below 0. The
+subtraction then leaves no positive residual from the return's shape, and
+thr\ :sub:`b` covers the baseline noise. What remains is
 the shot noise of a strong surface return and its backscatter (and, with
 ``REF``, the noise of the reference bin), which thr\ :sub:`b` does not
-include, ratios of returns that the table was not made from, and ratios
-above 65535 / 32768, which no entry holds. Ratios above 1 occur next to the
-start bin, where the green return peaks after bin *s*, and in strong
-backscatter. A table made from clipped and
-unclipped returns together covers the larger, clipped tail, so it subtracts
+include, and ratios of returns that the table was not made from or that it
+leaves out. Ratios above 1 occur next to the start bin, where the green
+return peaks after bin *s*, and in strong backscatter. The residual ranges
+over 26-bit signed values. A table made from clipped and unclipped returns
+together covers the larger, clipped tail, so it subtracts
 more than an unclipped return leaves and the merged width sees less.
 
 ``REF`` lets the subtraction follow backscatter whose level does not follow
