@@ -308,6 +308,10 @@ set_bottom_clipped_large    5     300     225     Clipped surfaces over faint bo
 set_bottom_clipped_small    5     300     225     As the large build
 set_bottom_shallow_large    3     300     210     Depths from 0 m, DECAY_MODE.PHASE
 set_bottom_shallow_small    3     300     210     As the large build
+set_bottom_merged_large     5     400     300     Bottoms 0 to 4.5 samples of water path
+                                                  behind the surface, and water with
+                                                  long or strong backscatter and no bottom
+set_bottom_merged_small     5     400     300     As the large build
 set_weak_n64_large          10    1,920   1,920   30 sequences of 64 shots
 set_weak_n16_small          3     480     480     30 sequences of 16 shots
 =========================== ===== ======= ======= ==========================================
@@ -331,9 +335,11 @@ large build's *N*-shot sets run at COMBINE_SHIFT 7 with the NIR weight 64
 (2 in the other cases), so that a 64-shot sum of full-scale channels fits
 the lane and the NIR lane keeps its single-shot resolution. The small
 build's 16-shot sums fit at the COMBINE_SHIFT of 1 that the other cases use.
-Every accuracy case and set programs SURF_WINDOW 32, the value that the rule
-of the interface specification, section 5.4, gives for every peak that the
-sums can hold.
+Every accuracy case and set except the merged sets programs SURF_WINDOW 32,
+the value that the rule of the interface specification, section 5.4, gives
+for every peak that the sums can hold. The merged sets program the window
+that the same rule gives for their strongest return, 11 bins in the large
+build and 10 in the small.
 
 The bottom sets draw every bottom at a single-shot peak SNR of 20 dB or more
 and at 1.6 m or more, and place the gate-end bottoms from 20 samples before
@@ -352,9 +358,19 @@ records with a bottom and 15 without.
 The shallow sets draw depths from 0 m in four bands, 0 to 0.15 m (15% of the
 bottoms), 0.15 to 0.35 m (15%), 0.35 to 0.75 m (20%) and 0.75 to 1.45 m
 (20%), and resolved bottoms at 1.6 to 3 m (30%), all at 20 to 34 dB in
-coastal water. They run DECAY_MODE.PHASE with the reset values of BOT_BLANK
-(24) and SHALLOW_LIMIT (3). Each case holds 70 records with a bottom and 30
-without.
+coastal water. They run DECAY_MODE.PHASE with the reset BOT_BLANK of 24,
+SHALLOW_LIMIT 0 and a bottom threshold of 6 filtered-noise deviations, the
+settings that the interface specification, section 5.5, gives for merged
+water. Each case holds 70 records with a bottom and 30 without.
+
+The merged sets take the scenario of the merged bottom cases, a bottom peak
+of 40 to 200 counts per unit channel gain with green and NIR surfaces three
+and two times the bottom, and draw the bottom from 0 to 4.5 samples of water
+path (0 to 0.33 m) behind the surface. Three cases per build hold 100 such
+records each. Two further cases hold 50 records without a bottom each, one
+in the water of bottom_empty_long_* and one in that of bottom_empty_strong_*,
+each with the decay table of its own water. The merged sets run the settings
+of the shallow sets.
 
 The weak sets draw bottoms of 2 to 6 dB (64 shots) and 4 to 7 dB (16 shots)
 per shot, so that only the sum reaches the detection threshold. The small
@@ -371,6 +387,9 @@ CLEAR         Clear water (backscatter 0.03 to 0.08 of the surface)
 COASTAL       Coastal water (0.15 to 0.25)
 TURBID        Turbid water (0.65 to 0.75)
 VOLUME        Backscatter drawn apart from the surface (90 to 300 counts)
+MERGED        Backscatter of 0.15 of the surface, 1/e length 60 samples
+LONG          Backscatter of 0.1 of the surface, 1/e length 100 samples
+STRONG        Backscatter of 0.7 of the surface, 1/e length 20 samples
 NIR_OFF       The NIR channel is disabled
 NIR_EMPTY     The NIR channel is enabled and has no return
 SURF_CLIPPED  The reporting lane's surface is clipped
@@ -426,8 +445,11 @@ flag marks the position as unreliable. Every record with water under 1.5 m
 and a bottom at 20 dB or more in the gate must carry SHALLOW, and no record
 without a bottom may carry it. The SHALLOW rate is printed per depth band (0
 to 0.15, 0.15 to 0.35, 0.35 to 0.75 and 0.75 to 1.5 m), on the bottoms of
-1.5 m or more and on the records without a bottom. The sets leave out depths
-from 1.45 to 1.6 m, where either outcome is right.
+1.5 m or more and on the records without a bottom. The shallow and merged
+sets also print it per band of 0.25 sample of water path, with the smallest
+water path from which every record under 1.5 m carries SHALLOW, and on the
+records without a bottom per water type. The sets leave out depths from 1.45
+to 1.6 m, where either outcome is right.
 
 In the weak sets, the detection rate is taken over the *N*-shot records
 (every SNR), and the rate at which the single-shot records of the same
@@ -440,7 +462,9 @@ with its case, seed, SEQ and record.
 
 ``dv/model/accuracy_report.py`` reads the dumped records and the truth of
 every measured case, prints the figures, and names each target as the
-measurement followed by the target, as in the following table.
+measurement followed by the target, as in the following table. With
+``--model`` it reads the expected records of each case folder instead of the
+dumps, which gives the reference model's figures without a simulation.
 
 ============ =============================================== =====================
 Target       Met when                                        Requirement

@@ -5,9 +5,12 @@
 """Measures every accuracy target from the record dumps of the last run.
 
     python3 dv/model/accuracy_report.py [--sim build/sim] [--cases build/cases]
+    python3 dv/model/accuracy_report.py --model [--cases build/cases]
 
 A measurement takes the records that the testbench dumped for its cases
-(+record_dump=SIM/CASE.records) and their truth files. The committed cases
+(+record_dump=SIM/CASE.records) and their truth files. With --model it takes
+the reference model's expected records of each case folder (expect.txt)
+instead, so its figures are the model's and not the design's. The committed cases
 are measured one by one, and the generated sets of gen_sets.py case by case
 together. Each target is named MEASUREMENT_TARGET (for example
 set_bottom_large_false). A missed target fails unless its name is listed in
@@ -40,6 +43,9 @@ BOTTOM_CASES = ["bottom_accuracy_large", "bottom_accuracy_small", "bottom_weak_n
                 "bottom_clipped_ref_large", "bottom_clipped_ref_small", "bottom_merged_large",
                 "bottom_merged_small", "bottom_empty_long_large", "bottom_empty_long_small",
                 "bottom_empty_strong_large", "bottom_empty_strong_small"]
+# Sets whose SHALLOW rate is also given per band of water path
+PATH_SETS = ["set_bottom_shallow_large", "set_bottom_shallow_small", "set_bottom_merged_large",
+             "set_bottom_merged_small"]
 
 
 @dataclass
@@ -75,17 +81,23 @@ def read_known(path):
     return known
 
 
-def measure(measurement, sim_dir):
+def records_path(case, folder, sim_dir, model):
+    return folder / "expect.txt" if model else sim_dir / f"{case}.records"
+
+
+def measure(measurement, sim_dir, model=False):
     """Prints the figures and returns (target, reason) pairs, reason None when met."""
     module = accuracy if measurement.kind == "surface" else bottom_accuracy
     try:
-        sources = [module.load(case, seed, sim_dir / f"{case}.records", folder / "truth.txt")
+        sources = [module.load(case, seed, records_path(case, folder, sim_dir, model),
+                               folder / "truth.txt")
                    for case, seed, folder in measurement.cases]
         if measurement.kind == "surface":
             # The seeded sets are drawn band by band, so each band is a target
             results = module.evaluate(sources, sys.stdout, bands=len(measurement.cases) > 1)
         else:
-            results = module.evaluate(sources, sys.stdout)
+            results = module.evaluate(sources, sys.stdout,
+                                      paths=measurement.name in PATH_SETS)
     except module.InputError as error:
         print(f"  error: {error}")
         return [(f"{measurement.name}_input", f"input not usable: {error}")]
@@ -100,6 +112,9 @@ def main():
                         help="folder of the generated sets")
     parser.add_argument("--filter", default="", help="measure only names containing this")
     parser.add_argument("--known-issues", type=Path, default=KNOWN_ISSUES)
+    parser.add_argument("--model", action="store_true",
+                        help="measure the reference model's expected records (expect.txt of"
+                             " each case) in place of the record dumps")
     parser.add_argument("--tests", action="store_true",
                         help="print a test-name pattern of the measured cases and stop")
     parser.add_argument("--clean", action="store_true",
@@ -117,14 +132,17 @@ def main():
         return 0
 
     known = read_known(args.known_issues)
+    if args.model:
+        print("model's figures: expected records of the reference model (expect.txt),"
+              " not the design's record dumps")
     outcomes = []
     for measurement in selected:
         count = len(measurement.cases)
         print(f"=== {measurement.name} ({measurement.kind}, {count} case{'s' if count > 1 else ''})",
               flush=True)
-        outcomes += measure(measurement, args.sim)
+        outcomes += measure(measurement, args.sim, args.model)
 
-    print("=== targets")
+    print("=== targets" + (" (model's figures)" if args.model else ""))
     passed = failed = listed = 0
     for target, reason in outcomes:
         if reason is None:

@@ -50,6 +50,8 @@ SHALLOW_DEPTH = 1.5
 SAMPLES_PER_METRE = 2.0 * 1.34 * 1.536e9 / 299_792_458.0
 # Depth bands of the SHALLOW rate, metres
 SHALLOW_BANDS = ((0.0, 0.15), (0.15, 0.35), (0.35, 0.75), (0.75, SHALLOW_DEPTH))
+# Water-path bands of the SHALLOW rate of merged water, samples
+PATH_BAND = 0.25
 
 # A reported bottom within this many samples of the truth detects it
 DETECT_WINDOW = 3.0
@@ -61,8 +63,9 @@ SCALE = 256.0
 
 FLAG_NAMES = records.FLAG_NAMES
 FLAG = {name: 1 << bit for bit, name in enumerate(FLAG_NAMES)}
+WATERS = ("CLEAR", "COASTAL", "TURBID", "VOLUME", "MERGED", "LONG", "STRONG")
 TOKENS = {"SURF_CLIPPED", "NO_BOTTOM", "SHALLOW", "GATE_END", "BEYOND_GATE", "SUM", "WEAK",
-          "CLEAR", "COASTAL", "TURBID", "VOLUME", "NIR_OFF", "NIR_EMPTY", "GREEN_CLIPPED"}
+          "NIR_OFF", "NIR_EMPTY", "GREEN_CLIPPED", *WATERS}
 # Truth flags of bottoms that the record must flag, so that none enters the RMS
 FLAGGED = {"SHALLOW"}
 # Truth flags whose records are also shown as a group
@@ -278,10 +281,28 @@ def check_kind(source, truth, record):
 # ------------------------------------------------------------------------------
 # Figures of a set
 # ------------------------------------------------------------------------------
-def evaluate(sources, out):
-    """Prints the figures of the cases as one set. Returns a dictionary from
-    each target that applies (detect, weak, false, rms, shallow) to the reason
-    it is missed, or None when it is met."""
+def metre_text(path):
+    return f"{path:.2f} samples ({path / SAMPLES_PER_METRE:.3f} m)"
+
+
+def full_path(group, marked_of):
+    """The smallest water path from which every record of group (each with a
+    bottom) carries SHALLOW, and the deepest record without it, None when
+    every record or no record carries it."""
+    ordered = sorted(group, key=lambda o: o.truth.water_path)
+    missing = [o for o in ordered if not marked_of(o)]
+    if not missing:
+        return ordered[0].truth.water_path, None
+    deepest = missing[-1].truth.water_path
+    after = [o.truth.water_path for o in ordered if o.truth.water_path > deepest]
+    return (after[0] if after else None), deepest
+
+
+def evaluate(sources, out, paths=False):
+    """Prints the figures of the cases as one set, with the SHALLOW rate per
+    band of water path when paths is set. Returns a dictionary from each
+    target that applies (detect, weak, false, rms, shallow, noshallow) to the
+    reason it is missed, or None when it is met."""
     outcomes = []
     for source in sources:
         unknown = sorted(set(source.records) - set(source.truth))
@@ -352,8 +373,11 @@ def evaluate(sources, out):
          f" SHALLOW that fits no bottom and report no bottom near the truth (not a target)")
 
     # Shallow water
+    def carries(o):
+        return bool(o.record.flags & FLAG["SHALLOW"])
+
     def marked(group):
-        return sum(bool(o.record.flags & FLAG["SHALLOW"]) for o in group)
+        return sum(carries(o) for o in group)
 
     shallow = [o for o in outcomes if "SHALLOW" in o.truth.tokens and o.truth.counted]
     if shallow:
@@ -361,17 +385,45 @@ def evaluate(sources, out):
         show("SHALLOW", f"{percent(flagged, len(shallow))} of bottoms under 1.5 m"
              f" at >= {MIN_SNR_DB:g} dB, target {100 * SHALLOW_TARGET:g}% (corner cases)")
         results["shallow"] = (None if flagged >= SHALLOW_TARGET * len(shallow)
-                              else f"{len(shallow) - flagged} records under 1.5 m"
-                                   f" without SHALLOW")
+                              else f"SHALLOW on {percent(flagged, len(shallow))} of records"
+                                   f" under 1.5 m, {len(shallow) - flagged} without it")
         for low, high in SHALLOW_BANDS:
             band = [o for o in shallow if low <= o.truth.depth < high]
             if band:
                 show(f"  {low:g} to {high:g} m", percent(marked(band), len(band)))
+        if paths:
+            start, deepest = full_path(shallow, carries)
+            if start is None:
+                show("  all SHALLOW", f"from no water path: the deepest record under 1.5 m,"
+                     f" at {metre_text(deepest)}, lacks SHALLOW")
+            else:
+                lacking = ("" if deepest is None
+                           else f", the deepest without it at {metre_text(deepest)}")
+                show("  all SHALLOW", f"from a water path of {metre_text(start)} on{lacking}")
+            # Bands below the start of full flagging one by one, the rest together
+            top = max(o.truth.water_path for o in shallow)
+            band = 0
+            while band * PATH_BAND <= top:
+                low = band * PATH_BAND
+                if start is not None and low >= start:
+                    rest = [o for o in shallow if o.truth.water_path >= low]
+                    show(f"  from {low:.2f}", f"{percent(marked(rest), len(rest))} up to"
+                         f" {metre_text(top)}")
+                    break
+                part = [o for o in shallow if low <= o.truth.water_path < low + PATH_BAND]
+                if part:
+                    show(f"  {low:.2f}-{low + PATH_BAND:.2f}",
+                         f"{percent(marked(part), len(part))} ({low / SAMPLES_PER_METRE:.3f}"
+                         f" to {(low + PATH_BAND) / SAMPLES_PER_METRE:.3f} m)")
+                band += 1
     deeper = [o for o in outcomes if o.truth.bot_range is not None
               and "SHALLOW" not in o.truth.tokens]
     if deeper and (shallow or marked(deeper)):
-        show("SHALLOW, resolved", f"{percent(marked(deeper), len(deeper))} of bottoms at"
-             f" {SHALLOW_DEPTH:g} m or more (not a target)")
+        flagged = [o for o in deeper if carries(o)]
+        reach = ("" if not flagged else ", the deepest at"
+                 f" {metre_text(max(o.truth.water_path for o in flagged))}")
+        show("SHALLOW, resolved", f"{percent(len(flagged), len(deeper))} of bottoms at"
+             f" {SHALLOW_DEPTH:g} m or more{reach} (not a target)")
     empty = [o for o in outcomes if o.truth.bot_range is None]
     if empty:
         count = marked(empty)
@@ -380,6 +432,11 @@ def evaluate(sources, out):
         results["noshallow"] = (None if count == 0
                                 else f"SHALLOW on {count} of {len(empty)} records without"
                                      f" a bottom")
+        waters = [w for w in WATERS if any(w in o.truth.tokens for o in empty)]
+        if len(waters) > 1:
+            for water in waters:
+                part = [o for o in empty if water in o.truth.tokens]
+                show(f"  {water.lower()}", percent(marked(part), len(part)))
 
     # Range error
     measured = [o for o in outcomes if o.measured]

@@ -19,6 +19,7 @@ of worker processes.
 
 import argparse
 import concurrent.futures
+import math
 import sys
 import time
 from dataclasses import dataclass, replace
@@ -26,7 +27,9 @@ from pathlib import Path
 
 import numpy as np
 
+import calibration
 import casefile
+import dsp
 import generators
 import regs
 import gen_accuracy
@@ -226,20 +229,86 @@ def clipped_jobs(build, seed, cases, mode=gen_bottom.MODE_REF):
 SHALLOW_BANDS = ((0.15, (0.0, 0.15)), (0.15, (0.15, 0.35)), (0.2, (0.35, 0.75)),
                  (0.2, (0.75, 1.45)), (0.3, (1.6, 3.0)))
 
+# Merged water as section 5.5 of the interface specification flags it: a
+# table made by its procedure, a bottom threshold of 6 filtered-noise
+# deviations and SHALLOW_LIMIT 0, at the reset blanking
+MERGED_MARGIN = 6.0
+MERGED_SEARCH = dict(blank=gen_bottom.BOT_BLANK, shallow_limit=0, bot_margin=MERGED_MARGIN)
+
 
 def shallow_jobs(build, seed, cases, mode=gen_bottom.MODE_PHASE):
-    """Shallow water from 0 m at the reset blanking and shallow limit with
-    PHASE, in cases of 70 records with a bottom and 30 without."""
+    """Shallow water from 0 m at the merged-water settings with PHASE, in
+    cases of 70 records with a bottom and 30 without."""
     scene = AIRCRAFT if build == "large" else DRONE
     jobs = []
     for number in range(1, cases + 1):
         plan = Plan(seed=seed + number, water=COASTAL, segments=mixed(70, 30, (20.0, 34.0)),
                     depth=SHALLOW_BANDS, bottom_share=1.0, nir_snr=(25.0, 40.0),
-                    green_snr=(25.0, 35.0), decay_mode=mode, **gen_bottom.RESET_SEARCH,
+                    green_snr=(25.0, 35.0), decay_mode=mode, **MERGED_SEARCH,
                     **STRETCH, **scene)
         jobs.append(Job(f"set_bottom_shallow_{build}_{number}", f"set_bottom_shallow_{build}",
                         plan, "nir"))
     return jobs
+
+
+# Merged set: the scene of the merged bottom cases with the bottom from 0 to
+# 4.5 samples of water path behind the surface, in cases of 100 records with a
+# bottom, and records without a bottom in the long and the strong water, each
+# water with its own decay table
+MERGED_PATH = 4.5
+MERGED_DEPTH = ((1.0, (0.0, gen_bottom.metres(MERGED_PATH))),)
+MERGED_EMPTY = (gen_bottom.LONG, gen_bottom.STRONG)
+
+
+def merged_window(plans):
+    """SURF_WINDOW by the rule of section 5.4 of the interface specification,
+    w - 1 >= sigma_f sqrt(2 ln R), for the strongest return of the plans: the
+    largest green and NIR surfaces, with the strongest bottom at the surface
+    and the strongest backscatter, noise-free through the model. sigma_f is
+    that of the pulse through its matched template."""
+    ratio = 0.0
+    for plan in plans:
+        instrument = INSTRUMENTS[plan.build]
+        figures = FIGURES[plan.build]
+        program = gen_accuracy.program(plan, instrument)
+        settings = regs.Settings(calibration.settings_copy(program.values, plan.build), figures)
+        bottom = plan.bottom_counts[1]
+        green, nir = (share * bottom for share in plan.surface_over_bottom)
+        volume = green * plan.water.volume[1]
+        merged = green + (bottom if plan.bottom_share > 0.0 else 0.0)
+        centre = figures.gate / 2.0
+
+        def scene_of(times, g=merged, n=nir, v=volume, d=plan.water.decay[1]):
+            return gen_bottom.clean_signal(instrument, times, centre, g, n, v, d)
+
+        samples, clip = gen_bottom.clean_gate(instrument, figures, scene_of, [0.0])
+        lanes = dsp.process(samples, clip, gen_bottom.noise_codes(instrument), 1, settings,
+                            figures, program.table)
+        green_peak = int(np.argmax(lanes["green_y"]))
+        ratio = max(ratio, lanes["green_y"][green_peak] / lanes["green_thr"][green_peak],
+                    lanes["nir_y"].max() / lanes["thr_nir"])
+    sigma = math.sqrt(2.0) * INSTRUMENTS[plans[0].build].pulse_sigma
+    return 1 + math.ceil(sigma * math.sqrt(2.0 * math.log(ratio)))
+
+
+def merged_jobs(build, seed, cases, empty):
+    """Merged bottoms in cases of 100 records, then a case of empty records
+    in each water without a bottom, at the merged-water settings with PHASE
+    and the window of their strongest return."""
+    scene = AIRCRAFT if build == "large" else DRONE
+    fields = dict(gen_bottom.MERGED_SCENE, depth=MERGED_DEPTH, **MERGED_SEARCH)
+    plans = [(f"{number}", Plan(seed=seed + number, water=gen_bottom.MERGED,
+                                segments=(Segment(1, 100, None),), bottom_share=1.0,
+                                **scene, **fields))
+             for number in range(1, cases + 1)]
+    plans += [(water.name, Plan(seed=seed + cases + number, water=water,
+                                segments=(Segment(1, empty, None),), bottom_share=0.0,
+                                **scene, **fields))
+              for number, water in enumerate(MERGED_EMPTY, start=1)]
+    window = merged_window([plan for _, plan in plans])
+    return [Job(f"set_bottom_merged_{build}_{kind}", f"set_bottom_merged_{build}",
+                replace(plan, window=window), "nir")
+            for kind, plan in plans]
 
 
 def weak_jobs(build, seed, cases, sequences):
@@ -265,6 +334,8 @@ JOBS = (surface_jobs("large", "nir", 61100) + surface_jobs("small", "nir", 61200
         + bottom_jobs("large", 62100) + bottom_jobs("small", 62200)
         + clipped_jobs("large", 64100, cases=5) + clipped_jobs("small", 64200, cases=5)
         + shallow_jobs("large", 65100, cases=3) + shallow_jobs("small", 65200, cases=3)
+        + merged_jobs("large", 66100, cases=3, empty=50)
+        + merged_jobs("small", 66200, cases=3, empty=50)
         + weak_jobs("large", 63100, cases=10, sequences=3)
         + weak_jobs("small", 63200, cases=3, sequences=10))
 PLANS = {job.name: job for job in JOBS}
@@ -339,7 +410,7 @@ def write_truth(folder, job, setup, lines):
         "# of the return over the standard deviation of the noise floor, in dB, on the",
         "# reporting lane named in LANE for the surface and on the green lane for the",
         "# bottom (weighted channel sums), plus 10 log10(N) for an N-shot record. FLAGS:",
-        "#   CLEAR, COASTAL, TURBID, VOLUME  water type",
+        "#   CLEAR, COASTAL, TURBID, VOLUME, MERGED, LONG, STRONG  water type",
         "#   NIR_OFF       the NIR channel is disabled",
         "#   NIR_EMPTY     the NIR channel is enabled and has no return",
         "#   SURF_CLIPPED  the reporting lane's surface is clipped",
