@@ -122,6 +122,9 @@ def main():
     args = parser.parse_args()
 
     selected = [m for m in measurements(args.cases) if args.filter in m.name]
+    if not selected:
+        print(f"error: no measurement name contains {args.filter!r}", file=sys.stderr)
+        return 1
     cases = [case for m in selected for case, _, _ in m.cases]
     if args.tests:
         print("^(" + "|".join(cases) + ")$")
