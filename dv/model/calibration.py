@@ -162,6 +162,9 @@ def surface_table(values, gain_table, build, waves, positions, phases=PHASES,
 class Envelope:
     """Largest ratios of noise-free returns without a bottom (section 5.5).
 
+    A return whose largest ratio, raised by margin, exceeds what an entry
+    holds is left out and counted in ``left_out``.
+
     ``ratio[j]`` is the largest ratio read at offset j: y(s + j) / A for j up
     to BOT_BLANK and y(s + j) / A_r beyond. With PHASE a blanked ratio at j is
     read at offset j - p / 256, so ``ratio`` holds each return's ratios
@@ -169,8 +172,9 @@ class Envelope:
     for the check of E.
     """
 
-    def __init__(self, copy, build):
+    def __init__(self, copy, build, margin=DECAY_MARGIN):
         self.copy = copy
+        self.margin = margin
         self.build = build
         self.figures = FIGURES[build]
         self.settings = Settings(copy, self.figures)
@@ -180,6 +184,7 @@ class Envelope:
         self.returns = 0
         self.empty = 0
         self.unreferenced = 0
+        self.left_out = 0
 
     def add_gate(self, samples, clip, noise, count, gain_table):
         """Passes one gate through the model's arithmetic. False when it has
@@ -217,6 +222,10 @@ class Envelope:
                     self.unreferenced += 1
                 ratio[blanked:] = 0.0
 
+        if ratio.max() * (1.0 + self.margin) > ENTRY_LIMIT / UNIT:
+            self.left_out += 1
+            return True
+
         if not search.phase:
             self.ratio[:ratio.size] = np.maximum(self.ratio[:ratio.size], ratio)
             return True
@@ -233,8 +242,11 @@ class Envelope:
             self.moved[key] = max(self.moved.get(key, 0.0), float(shape[offset]))
         return True
 
-    def table(self, step, margin=DECAY_MARGIN):
-        """1,024 entries that cover every ratio raised by margin."""
+    def table(self, step, margin=None):
+        """1,024 entries that cover every ratio raised by margin (the
+        envelope's own when None)."""
+        if margin is None:
+            margin = self.margin
         table = entries(self.ratio, step, margin)
         if self.search.phase and self.moved:
             table = cover_moved(table, step, self.moved, self.search.blank, margin)
@@ -318,7 +330,7 @@ def decay_table(values, build, gain_table, returns, mode=None, margin=DECAY_MARG
     if mode is not None:
         values[regs.DECAY_MODE] = mode
     copy = settings_copy(values, build)
-    collected = Envelope(copy, build)
+    collected = Envelope(copy, build, margin)
     for samples, clip, noise, count in returns:
         if not collected.add_gate(samples, clip, noise, count, gain_table) and not skip_empty:
             raise ValueError("a calibration return has no surface")

@@ -444,7 +444,7 @@ def decay_table(plan, instrument, setup):
     copy_ = calibration.settings_copy(setup.values, plan.build)
     settings = Settings(copy_, figures)
     noise = noise_codes(instrument)
-    ratios = calibration.Envelope(copy_, plan.build)
+    ratios = calibration.Envelope(copy_, plan.build, DECAY_MARGIN)
 
     summed = any(s.shots > 1 for s in plan.segments)
     spreads = [[0.0]] + ([list((np.arange(PHASES) + 0.5) / PHASES - 0.5)] if summed else [])
