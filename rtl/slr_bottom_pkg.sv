@@ -115,9 +115,12 @@ package slr_bottom_pkg;
   localparam int unsigned SLOT_W          = $clog2(BEAT_SAMPLES);
   localparam int unsigned LANE_IDX_W      = $clog2(NUM_LANES);
   localparam int unsigned AMP_W           = FILT_W - 1;
-  localparam int unsigned DECAY_SHIFT     = 16;
+  localparam int unsigned DECAY_SHIFT     = 15;
   localparam int unsigned PROD_SLICE_W    = 4;
-  localparam int unsigned RESID_W         = FILT_W + 1;
+  // Ratios reach 2, so floor(A x E / 32768) needs one bit more than A, and y
+  // minus it falls to about -3 x 2^(FILT_W-1)
+  localparam int unsigned SCALED_W        = AMP_W + TABLE_W - DECAY_SHIFT;
+  localparam int unsigned RESID_W         = SCALED_W + 2;
   localparam int unsigned REGION_W        = $clog2(GATE_SAMPLES + 2 ** BLANK_W);
   localparam int unsigned SHIFT_BINS_W    = $clog2(START_SHIFT_MAX) + 2;
   localparam int unsigned MERGED_W        = BLANK_W;

@@ -26,12 +26,12 @@ module slr_bottom_resid
   // The amplitude is cut into slices of 4 bits, so no product is wider than
   // 4 x 16. The lowest slice product adds only its bits above the slice
   // width, because no other product reaches below that bit, and the rest of
-  // the 16-bit fraction is dropped after the sum.
+  // the 15-bit fraction is dropped after the sum.
   localparam int unsigned AMP_SLICES = (AMP_W + PROD_SLICE_W - 1) / PROD_SLICE_W;
   localparam int unsigned SLICE_PROD_W = PROD_SLICE_W + TABLE_W;
   localparam int unsigned SCALED_SUM_W = AMP_W + TABLE_W - PROD_SLICE_W;
   localparam int unsigned SUM_SHIFT = DECAY_SHIFT - PROD_SLICE_W;
-  localparam int unsigned COMPARE_W = THRESHOLD_W + 1;
+  localparam int unsigned COMPARE_W = (THRESHOLD_W + 1 > RESID_W) ? THRESHOLD_W + 1 : RESID_W;
 
   typedef struct packed {
     logic                    first;
@@ -52,11 +52,11 @@ module slr_bottom_resid
   logic [BEAT_SAMPLES-1:0][      FILT_W-1:0]                   sample_s2;
   logic [BEAT_SAMPLES-1:0][  AMP_SLICES-1:0][PROD_SLICE_W-1:0] amp_slice;
   logic [BEAT_SAMPLES-1:0][  AMP_SLICES-1:0][SLICE_PROD_W-1:0] slice_prod_s1;
-  // The low bits of the sum lie below the 16-bit fraction
+  // The low bits of the sum lie below the 15-bit fraction
   /* verilator lint_off UNUSEDSIGNAL */
   logic [BEAT_SAMPLES-1:0][SCALED_SUM_W-1:0]                   scaled_sum;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [BEAT_SAMPLES-1:0][       AMP_W-1:0]                   scaled_s2;
+  logic [BEAT_SAMPLES-1:0][    SCALED_W-1:0]                   scaled_s2;
   logic [BEAT_SAMPLES-1:0][     RESID_W-1:0]                   resid_s3;
 
   // --------------------------------------------------------------------------
@@ -123,10 +123,9 @@ module slr_bottom_resid
   end
 
   // --------------------------------------------------------------------------
-  // Stage 2: floor(A x D / 65536)
+  // Stage 2: floor(A x D / 32768)
   // --------------------------------------------------------------------------
 
-  // The quotient is below A, so it fits the amplitude width
   always_comb begin
     for (int slot = 0; slot < BEAT_SAMPLES; slot++) begin
       scaled_sum[slot] = SCALED_SUM_W'(slice_prod_s1[slot][0][SLICE_PROD_W-1:PROD_SLICE_W]);
@@ -141,7 +140,7 @@ module slr_bottom_resid
     if (valid_q[1]) begin
       sample_s2 <= sample_s1;
       for (int slot = 0; slot < BEAT_SAMPLES; slot++) begin
-        scaled_s2[slot] <= AMP_W'(scaled_sum[slot] >> SUM_SHIFT);
+        scaled_s2[slot] <= SCALED_W'(scaled_sum[slot] >> SUM_SHIFT);
       end
     end
   end

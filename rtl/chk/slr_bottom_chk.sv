@@ -47,6 +47,7 @@ module slr_bottom_chk
     input logic                              cand_list_valid,
     input logic           [             1:0] close_count,
     input logic                              cand_emit,
+    input logic signed    [     RESID_W-1:0] cand_peak_resid,
     input logic                              cand_open,
     input logic                              cand_flush,
     input logic                              cand_track_valid
@@ -54,6 +55,7 @@ module slr_bottom_chk
 
   localparam int unsigned CYCLE_W = 16;
   localparam int unsigned WINDOW_SPAN = SURF_WINDOW_MAX - 1;
+  localparam int unsigned FILT_HIGH = 2 ** (FILT_W - 1) - 1;
 
   logic                         in_gate_q;
   logic [GATE_BEAT_W-1:0]       beat_count_q;
@@ -293,6 +295,12 @@ module slr_bottom_chk
   assert property (@(posedge clk) disable iff (!rst_n) cand_emit |-> cand_open)
   else $error("slr_bottom: a candidate closes with none open");
 
+  // The amplitude keeps the low FILT_W bits of the wider residual
+  a_close_amp_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cand_emit |-> cand_peak_resid > 0 && cand_peak_resid <= signed'(RESID_W'(FILT_HIGH)))
+  else $error("slr_bottom: candidate amplitude %0d outside the amplitude range", cand_peak_resid);
+
   // The candidate open at the gate end closes in a cycle without a beat
   a_flush_alone :
   assert property (@(posedge clk) disable iff (!rst_n) cand_flush |-> !cand_track_valid)
@@ -403,6 +411,7 @@ bind slr_bottom slr_bottom_chk u_slr_bottom_chk (
     .*,
     .close_count(u_cand.close_count),
     .cand_emit(u_cand.emit),
+    .cand_peak_resid(u_cand.closing_peak.resid),
     .cand_open(u_cand.cand_valid_q),
     .cand_flush(u_cand.flush_q),
     .cand_track_valid(u_cand.track_valid_s1),

@@ -31,6 +31,10 @@ module tb_bottom;
   localparam int RANDOM_W = 2048;
   localparam int FILTER_LEAD = 11;
   localparam int FILTER_LAG = 12;
+  // Decay-table entries are unsigned Q1.15
+  localparam longint DECAY_ONE = 32768;
+  // Residuals below this come only from ratios above 1
+  localparam longint RESID_WIDE = -(longint'(1) <<< FILT_W);
 
   typedef enum int {
     TABLE_ZERO,
@@ -125,6 +129,9 @@ module tb_bottom;
   longint       model_phase;
   longint       model_ref_amp;
   longint       model_amp;
+  longint       model_resid_min;
+  bit           model_scaled_over;
+  bit           model_fit_wide;
 
   int           errors;
   int           gates_run;
@@ -161,6 +168,9 @@ module tb_bottom;
   int           stat_blank_end;
   int           stat_phase_gate_end;
   int           stat_nir_limit;
+  int           stat_scaled_over;
+  int           stat_resid_wide;
+  int           stat_fit_wide;
 
   // --------------------------------------------------------------------------
   // Arithmetic helpers
@@ -198,6 +208,14 @@ module tb_bottom;
     entry0 = longint'(table_bank_mem[active_bank][(index>ENTRIES-1)?ENTRIES-1 : index]);
     entry1 = longint'(table_bank_mem[active_bank][(index+1>ENTRIES-1)?ENTRIES-1 : index+1]);
     return entry0 + (((entry1 - entry0) * rest) >>> step_log2);
+  endfunction
+
+  // floor(amplitude x ratio / 32768) for a Q1.15 ratio
+  function automatic longint decay_scaled(longint amplitude, longint ratio);
+    longint product;
+    product = amplitude * ratio;
+    if (product >= 0) return product / DECAY_ONE;
+    return -((-product + DECAY_ONE - 1) / DECAY_ONE);
   endfunction
 
   // E(j) inside the blanking, the decay moved by the phase
@@ -304,6 +322,9 @@ module tb_bottom;
     model_candidates = 0;
     model_merged = 0;
     model_peak = -1;
+    model_resid_min = 0;
+    model_scaled_over = 1'b0;
+    model_fit_wide = 1'b0;
 
     // Start rule
     if (gate_has[LANE_NIR] && (!gate_has[LANE_GREEN]
@@ -349,14 +370,19 @@ module tb_bottom;
     // Residual and threshold
     for (int bin = start; bin < S; bin++) begin
       int     offset;
-      longint decay;
+      longint level;
+      longint scaled;
       offset = bin - start;
-      decay  = decay_at(offset, int'(gate_set.decay_step));
       if (offset > int'(gate_set.bot_blank)) begin
-        resid[bin] = longint'(gate_y[bin]) - ((amp_ref * decay) >> 16);
+        level  = amp_ref;
+        scaled = decay_scaled(amp_ref, decay_at(offset, int'(gate_set.decay_step)));
       end else begin
-        resid[bin] = longint'(gate_y[bin]) - ((amp * moved_decay(offset, phase)) >> 16);
+        level  = amp;
+        scaled = decay_scaled(amp, moved_decay(offset, phase));
       end
+      resid[bin] = longint'(gate_y[bin]) - scaled;
+      if (scaled > level) model_scaled_over = 1'b1;
+      if (resid[bin] < model_resid_min) model_resid_min = resid[bin];
       threshold[bin] = (((longint'(gate_noise) * gate_gain[bin]) >> 12)
                         * longint'(gate_set.bot_factor)) >> 12;
       above[bin] = resid[bin] > threshold[bin];
@@ -455,6 +481,7 @@ module tb_bottom;
         frac = clamp_long((256 * ((num < 0) ? -num : num)) / den, 0, 128);
         frac = (num < 0) ? -frac : frac;
       end
+      model_fit_wide = left < RESID_WIDE || right < RESID_WIDE;
     end
     pos = 256 * longint'(chosen) + frac + longint'(offset_value(gate_set.lane_offset[LANE_GREEN]));
     pos = clamp_long(pos, 0, longint'(POS_HIGH));
@@ -627,9 +654,10 @@ module tb_bottom;
     end
   endtask
 
+  // Exponential decay from a ratio of 1 at offset 0
   function automatic int exp_entry(int index, int scale);
     real value;
-    value = 65535.0 * $exp(-real'(index) / real'(scale));
+    value = real'(DECAY_ONE) * $exp(-real'(index) / real'(scale));
     return int'(value);
   endfunction
 
@@ -651,7 +679,7 @@ module tb_bottom;
       entry0      = longint'(exp_entry((index > ENTRIES - 1) ? ENTRIES - 1 : index, scale));
       entry1      = longint'(exp_entry((index + 1 > ENTRIES - 1) ? ENTRIES - 1 : index + 1, scale));
       decay       = entry0 + (((entry1 - entry0) * rest) >>> step_log2);
-      value       = longint'(gate_y[bin]) + ((longint'(height) * decay) >> 16);
+      value       = longint'(gate_y[bin]) + decay_scaled(longint'(height), decay);
       gate_y[bin] = int'(clamp_long(value, longint'(FILT_LOW), longint'(FILT_HIGH)));
     end
   endtask
@@ -660,7 +688,8 @@ module tb_bottom;
   task automatic add_backscatter(input int start, input int height, input int step_log2);
     for (int bin = start; bin < S; bin++) begin
       longint value;
-      value = longint'(gate_y[bin]) + ((longint'(height) * decay_at(bin - start, step_log2)) >> 16);
+      value = longint'(gate_y[bin]) +
+          decay_scaled(longint'(height), decay_at(bin - start, step_log2));
       gate_y[bin] = int'(clamp_long(value, longint'(FILT_LOW), longint'(FILT_HIGH)));
     end
   endtask
@@ -804,6 +833,8 @@ module tb_bottom;
     if (model_start_lane == LANE_GREEN) stat_green++;
     if (expected.start_edge) stat_start_edge++;
     if (model_candidates > KEPT) stat_overflow++;
+    if (model_scaled_over) stat_scaled_over++;
+    if (model_resid_min < RESID_WIDE) stat_resid_wide++;
 
     // Settings are in place a few cycles before the first beat
     new_junk();
@@ -881,6 +912,7 @@ module tb_bottom;
           if (expected.found && model_peak == FILTER_LEAD + 1) stat_inner_first++;
           if (expected.found && model_peak == S - FILTER_LAG - 2) stat_inner_last++;
           if (expected.found && int'(expected.conf) == CONF_HIGH) stat_conf_full++;
+          if (expected.found && model_fit_wide) stat_fit_wide++;
         end
       end else begin
         check_quiet($sformatf("at step %0d of gate %0d", step, gates_run));
@@ -1353,7 +1385,8 @@ module tb_bottom;
       for (int bin = start + 2; bin < S; bin++) begin
         longint decay;
         decay = decay_at(bin - start, int'(gate_set.decay_step));
-        gate_y[bin] = int'((longint'(gate_y[start]) * decay) >> 16) + rand_range(-level, level);
+        gate_y[bin] = int'(decay_scaled(longint'(gate_y[start]), decay)) +
+            rand_range(-level, level);
       end
       if (start + blank <= S - 1) begin
         gate_y[start+blank] = (round % 3 == 0) ? rand_range(-2000, -1) : rand_range(0, amp);
@@ -1425,14 +1458,14 @@ module tb_bottom;
       phase = clamp_long(longint'(gate_pos[model_lane(round)]) - 256 * longint'(start), -255, 255);
       for (int bin = start + 2; bin < S; bin++) begin
         if (bin - start <= blank) begin
-          gate_y[bin] = int'((longint'(amp) * moved_decay(bin - start, phase)) >> 16) -
+          gate_y[bin] = int'(decay_scaled(longint'(amp), moved_decay(bin - start, phase))) -
               rand_range(1, 4 * level);
         end else begin
           gate_y[bin] = rand_range(-level, level / 2);
         end
       end
-      gate_y[target] = int'((longint'(amp) * moved_decay(target - start, phase)) >> 16) + level +
-          ((round % 4 < 2) ? 1 : 0);
+      gate_y[target] = int'(decay_scaled(longint'(amp), moved_decay(target - start, phase))) +
+          level + ((round % 4 < 2) ? 1 : 0);
       void'(model_gate());
       gate_set.shallow_limit = 8'(model_merged - ((round % 4 < 2) ? 1 : 0));
       run_gate();
@@ -1463,6 +1496,56 @@ module tb_bottom;
       for (int index = 0; index < 4; index++) begin
         add_pulse(bin + rand_range(0, 60), rand_range(2000, 40000), 1.5);
       end
+      run_gate();
+    end
+  endtask
+
+  // Ratios up to 2 on a start amplitude near full scale. The filler bins
+  // lie near the lowest sample, so their residual reaches about -3 x 2^23.
+  // The last bottom sits on a small ratio after a large one, so its fit
+  // reads such a residual, and the smaller spikes before it rank below it.
+  task automatic test_full_scale_decay();
+    table_e kinds[3] = '{TABLE_RANDOM, TABLE_STEPS, TABLE_FULL};
+    for (int round = 0; round < 18; round++) begin
+      int start;
+      int blank;
+      int step;
+      int last;
+      if (round % 6 == 0) load_table(kinds[(round/6)%3], 1);
+      new_gate();
+      step = (round % 2 == 0) ? 0 : rand_range(0, 3);
+      gate_set.decay_step = 2'(step);
+      gate_set.decay_mode.ref_level = (round / 2) % 2 == 1;
+      gate_set.decay_mode.phase = (round / 3) % 2 == 1;
+      gate_set.tail_weight = '0;
+      flat_threshold(rand_range(100, 200000));
+      gate_set.bot_conf_min = CONF_W'(rand_range(0, 8));
+      gate_set.shallow_limit = 8'(rand_range(0, 20));
+      start = rand_range(2, S / 2);
+      blank = rand_range(0, 24);
+      gate_set.bot_blank = BLANK_W'(blank);
+
+      // Last bottom
+      last = S;
+      for (int bin = start + blank + 2; bin < S - 1 && bin < start + blank + 400; bin++) begin
+        if (decay_at(bin - start, step) < 8000 && decay_at(bin - 1 - start, step) > 40000) begin
+          last = bin;
+          break;
+        end
+      end
+
+      for (int bin = 0; bin < S; bin++) begin
+        gate_y[bin] = (round % 3 == 0) ? FILT_LOW : rand_range(FILT_LOW, FILT_LOW / 2);
+      end
+      for (int bin = start + 1; bin < last - 2; bin += rand_range(5, 30)) begin
+        gate_y[bin] = rand_range(FILT_HIGH / 2, FILT_HIGH - 2 ** 21);
+      end
+      if (last < S) gate_y[last] = FILT_HIGH;
+      gate_y[start] = (round % 4 == 0) ? FILT_HIGH : FILT_HIGH - rand_range(0, 100000);
+      if (start + blank < S && round % 5 != 4) begin
+        gate_y[start+blank] = FILT_HIGH - rand_range(0, 1000);
+      end
+      set_surface(LANE_GREEN, start, start + rand_range(0, 31));
       run_gate();
     end
   endtask
@@ -1553,6 +1636,7 @@ module tb_bottom;
     test_decay_modes();
     test_phase_edges();
     test_phase_timing();
+    test_full_scale_decay();
 
     for (int index = 0; index < random_gates; index++) begin
       if (index % 15 == 0) begin
@@ -1594,6 +1678,8 @@ module tb_bottom;
              stat_ref_outside, stat_blank_end, stat_phase_gate_end,
              "reading the bin after the gate");
     $display("tb_bottom: NIR fractions at their limit %0d", stat_nir_limit);
+    $display("tb_bottom: decay above A %0d, residual below -2^%0d %0d, fitted against one %0d",
+             stat_scaled_over, FILT_W, stat_resid_wide, stat_fit_wide);
     if (stat_found == 0 || stat_no_bottom == 0 || stat_no_start == 0 || stat_nir == 0
         || stat_green == 0 || stat_start_edge == 0 || stat_shallow == 0 || stat_overflow == 0 || stat_edge == 0
         || stat_resets == 0 || stat_step[0] == 0 || stat_step[1] == 0 || stat_step[2] == 0
@@ -1603,7 +1689,8 @@ module tb_bottom;
         || stat_inner_last == 0 || stat_mode[0] == 0 || stat_mode[1] == 0 || stat_mode[2] == 0
         || stat_mode[3] == 0 || stat_phase_pos == 0 || stat_phase_neg == 0 || stat_phase_zero == 0
         || stat_phase_changes == 0 || stat_ref_changes == 0 || stat_ref_outside == 0
-        || stat_blank_end == 0
+        || stat_blank_end == 0 || stat_scaled_over == 0 || stat_resid_wide == 0
+        || stat_fit_wide == 0
         || (S - BEAT_SAMPLES < 2 ** BLANK_W - 1 && stat_phase_gate_end == 0)) begin
       errors++;
       $error("tb_bottom: a case of the test did not occur");
