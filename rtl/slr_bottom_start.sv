@@ -43,6 +43,10 @@ module slr_bottom_start
     $error("slr_bottom_start: the green tail bin can arrive after the pulse");
   end
 
+  if (TAIL_SPLIT_W < TAIL_WEIGHT_W) begin : g_bad_tail_split
+    $error("slr_bottom_start: the low tail half must hold the tail weight's shift");
+  end
+
   if (GREEN_FRAC_LIMIT != (1 << FRAC_W) - 1) begin : g_bad_green_limit
     $error("slr_bottom_start: the green fraction limit is the divider's saturation");
   end
@@ -60,7 +64,8 @@ module slr_bottom_start
 
   typedef struct packed {
     logic                             inner;
-    logic signed [TAIL_W-1:0]         tail_product;
+    logic signed [TAIL_HIGH_W-1:0]    tail_high;
+    logic [TAIL_LOW_W-1:0]            tail_low;
     logic signed [SURF_NUM_W-1:0]     difference;
     logic signed [SURF_DIVISOR_W-1:0] den_half;
     logic signed [PHASE_SUM_W-1:0]    base;
@@ -119,6 +124,7 @@ module slr_bottom_start
   logic          [  NUM_LANES-1:0]                 phase_ready_q;
   phase_t        [  NUM_LANES-1:0]                 phase_next;
   phase_t        [  NUM_LANES-1:0]                 phase_q;
+  phase_t                                          start_phase_q;
 
   // --------------------------------------------------------------------------
   // Start rule
@@ -263,14 +269,18 @@ module slr_bottom_start
   end
 
   // --------------------------------------------------------------------------
-  // Stage 2: tail product, parabola terms, position base
+  // Stage 2: tail products, parabola terms, position base
   // --------------------------------------------------------------------------
 
+  // The tail weight multiplies the signed high half and the unsigned low
+  // half of the tail sample apart, so each product is half as wide.
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       fit_terms_next[lane].inner = fit_samples_s1[lane].inner;
-      fit_terms_next[lane].tail_product = TAIL_W'(signed'({1'b0, regs_start_tail_weight}))
-                                          * TAIL_W'(fit_samples_s1[lane].tail);
+      fit_terms_next[lane].tail_high = TAIL_HIGH_W'(signed'({1'b0, regs_start_tail_weight}))
+          * TAIL_HIGH_W'(signed'(fit_samples_s1[lane].tail[FILT_W-1:TAIL_SPLIT_W]));
+      fit_terms_next[lane].tail_low = TAIL_LOW_W'(regs_start_tail_weight)
+          * TAIL_LOW_W'(fit_samples_s1[lane].tail[TAIL_SPLIT_W-1:0]);
       fit_terms_next[lane].difference = SURF_NUM_W'(fit_samples_s1[lane].right)
                                         - SURF_NUM_W'(fit_samples_s1[lane].left);
       fit_terms_next[lane].den_half = (SURF_DIVISOR_W'(fit_samples_s1[lane].peak) <<< 1)
@@ -296,16 +306,20 @@ module slr_bottom_start
   // --------------------------------------------------------------------------
 
   // The numerator and its negation are formed side by side, so the stage
-  // holds one add. A lane without a fit divides 0 by 0 and drops the
-  // quotient.
+  // holds one add of three terms. floor(u t / 256) is exactly 16 times the
+  // high product plus floor(low product / 256), because the high half's
+  // place, 4096, is a multiple of 256. A lane without a fit divides 0 by 0
+  // and drops the quotient.
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      logic signed [SURF_NUM_W-1:0] tail_term;
+      logic signed [SURF_NUM_W-1:0] tail_high;
+      logic signed [SURF_NUM_W-1:0] tail_low;
       logic signed [SURF_NUM_W-1:0] num;
       logic signed [SURF_NUM_W-1:0] num_negated;
-      tail_term = SURF_NUM_W'(fit_terms_s2[lane].tail_product >>> TAIL_WEIGHT_W);
-      num = fit_terms_s2[lane].difference - tail_term;
-      num_negated = tail_term - fit_terms_s2[lane].difference;
+      tail_high = SURF_NUM_W'(fit_terms_s2[lane].tail_high) <<< (TAIL_SPLIT_W - TAIL_WEIGHT_W);
+      tail_low = signed'(SURF_NUM_W'(fit_terms_s2[lane].tail_low >> TAIL_WEIGHT_W));
+      num = fit_terms_s2[lane].difference - tail_high - tail_low;
+      num_negated = tail_high + tail_low - fit_terms_s2[lane].difference;
       fit_operands_next[lane].use_fit = fit_terms_s2[lane].inner && fit_terms_s2[lane].den_half > 0;
       fit_operands_next[lane].negative = num < 0;
       fit_operands_next[lane].dividend = '0;
@@ -447,11 +461,24 @@ module slr_bottom_start
     end
   end
 
+  // The start lane's phase has a register of its own that follows
+  // phase_q[lane_q] in every cycle, so the decay move multiplies from a flop
+  // and not through the lane select.
+  always_ff @(posedge clk) begin
+    if (!found_q && take_nir) begin
+      start_phase_q <= sum_valid_s1[LANE_NIR] ? phase_next[LANE_NIR] : phase_q[LANE_NIR];
+    end else if (!found_q && take_green) begin
+      start_phase_q <= sum_valid_s1[LANE_GREEN] ? phase_next[LANE_GREEN] : phase_q[LANE_GREEN];
+    end else if (sum_valid_s1[lane_q]) begin
+      start_phase_q <= phase_next[lane_q];
+    end
+  end
+
   assign start_found       = found_q;
   assign start_lane        = lane_q;
   assign start_bin         = bin_q;
   assign start_region      = region_q;
   assign start_phase_ready = found_q && phase_ready_q[lane_q];
-  assign start_phase       = phase_q[lane_q];
+  assign start_phase       = start_phase_q;
 
 endmodule

@@ -32,10 +32,9 @@ module slr_bottom_chk
     input logic                              line_table_start,
     input logic                              table_line_valid,
     input logic                              start_phase_ready,
-    // Only the sign of the phase is checked here
-    /* verilator lint_off UNUSEDSIGNAL */
     input phase_t                            start_phase,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input phase_t         [   NUM_LANES-1:0] lane_phase,
+    input logic           [    OFFSET_W-1:0] green_offset,
     input logic                              line_phase_valid,
     input logic                              line_phase_mode,
     input logic                              line_ref_take,
@@ -57,20 +56,22 @@ module slr_bottom_chk
   localparam int unsigned WINDOW_SPAN = SURF_WINDOW_MAX - 1;
   localparam int unsigned FILT_HIGH = 2 ** (FILT_W - 1) - 1;
 
-  logic                         in_gate_q;
-  logic [GATE_BEAT_W-1:0]       beat_count_q;
-  logic [GATE_BEAT_W-1:0]       beat_index;
-  logic [    CYCLE_W-1:0]       gate_cycle_q;
-  logic [  NUM_LANES-1:0]       seen_q;
-  logic [  NUM_LANES-1:0][11:0] seen_bin_q;
-  logic [  NUM_LANES-1:0][11:0] seen_decision_q;
-  logic                         surf_done_q;
-  int                           stream_tap_beat;
-  int                           phase_tap_beat;
-  logic                         nir_wins;
-  logic                         shift_ok;
-  int                           start_low;
-  int                           start_high;
+  logic                           in_gate_q;
+  logic   [GATE_BEAT_W-1:0]       beat_count_q;
+  logic   [GATE_BEAT_W-1:0]       beat_index;
+  logic   [    CYCLE_W-1:0]       gate_cycle_q;
+  logic   [  NUM_LANES-1:0]       seen_q;
+  logic   [  NUM_LANES-1:0][11:0] seen_bin_q;
+  logic   [  NUM_LANES-1:0][11:0] seen_decision_q;
+  logic                           surf_done_q;
+  int                             stream_tap_beat;
+  int                             phase_tap_beat;
+  int                             surface_phase;
+  phase_t                         surface_phase_code;
+  logic                           nir_wins;
+  logic                           shift_ok;
+  int                             start_low;
+  int                             start_high;
 
   assign beat_index = mfilt_bottom_beat.first ? '0 : beat_count_q;
 
@@ -211,6 +212,12 @@ module slr_bottom_chk
                && int'(start_bin) <= ((start_high > GATE_SAMPLES - 1) ? GATE_SAMPLES - 1 : start_high);
     stream_tap_beat = int'(gate_cycle_q) - int'(STREAM_AGE);
     phase_tap_beat = int'(gate_cycle_q) - int'(DECAY_AGE + PHASE_READ_STAGE);
+    surface_phase = int'(surf_bottom_result.lane[start_lane].pos) - 256 * int'(start_bin)
+                    - int'(signed'(green_offset));
+    if (surface_phase > int'(PHASE_LIMIT)) surface_phase = int'(PHASE_LIMIT);
+    if (surface_phase < -int'(PHASE_LIMIT)) surface_phase = -int'(PHASE_LIMIT);
+    surface_phase_code.negative  = surface_phase < 0;
+    surface_phase_code.magnitude = FRAC_W'((surface_phase < 0) ? -surface_phase : surface_phase);
   end
 
   // The start register is seen one cycle after the pulse that decides it
@@ -273,6 +280,26 @@ module slr_bottom_chk
       line_phase_valid && line_phase_mode && start_found
       && phase_tap_beat == int'(start_bin[GATE_BIN_W-1:SLOT_W]) |-> start_phase_ready)
   else $error("slr_bottom: start beat %0d reads the phase before it is formed", phase_tap_beat);
+
+  a_phase_of_start_lane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_found |-> start_phase === lane_phase[start_lane])
+  else $error("slr_bottom: start phase differs from the phase of lane %0d", start_lane);
+
+  // The start unit repeats the start lane's surface fit, so its phase is the
+  // one the surface result gives. The unit testbench forms that position
+  // only for gates with the phase mode on.
+  a_phase_matches_surface :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      surf_bottom_valid && line_phase_mode && start_found && start_phase_ready |->
+      start_phase == surface_phase_code)
+  else
+    $error(
+        "slr_bottom: start phase %0d of lane %0d, the surface result gives %0d",
+        start_phase.negative ? -int'(start_phase.magnitude) : int'(start_phase.magnitude),
+        start_lane,
+        surface_phase
+    );
 
   a_phase_sign :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -417,7 +444,9 @@ bind slr_bottom slr_bottom_chk u_slr_bottom_chk (
     .cand_track_valid(u_cand.track_valid_s1),
     .line_phase_valid(u_line.valid_q[slr_bottom_pkg::DECAY_AGE+slr_bottom_pkg::PHASE_READ_STAGE-1]),
     .line_phase_mode(settings_q.mode.phase),
-    .line_ref_take(u_line.ref_take)
+    .line_ref_take(u_line.ref_take),
+    .lane_phase(u_start.phase_q),
+    .green_offset(settings_q.lane_offset[slr_pkg::LANE_GREEN])
 );
 
 /* verilator lint_on SYNCASYNCNET */

@@ -1517,7 +1517,6 @@ module tb_bottom;
       gate_set.decay_step = 2'(step);
       gate_set.decay_mode.ref_level = (round / 2) % 2 == 1;
       gate_set.decay_mode.phase = (round / 3) % 2 == 1;
-      gate_set.tail_weight = '0;
       flat_threshold(rand_range(100, 200000));
       gate_set.bot_conf_min = CONF_W'(rand_range(0, 8));
       gate_set.shallow_limit = 8'(rand_range(0, 20));
