@@ -85,7 +85,10 @@ DR-18 to DR-24. Faults found later in the bottom search and the register
 port gave DR-25 to DR-28. The decay modes that fix DR-25 and DR-26 were
 reviewed in the same way, from the requirements and the interface
 specification alone, and that review gave DR-29 to DR-38. A later fault in
-the table checkers of the register port gave DR-39. Where a finding has no
+the table checkers of the register port gave DR-39. Merged water that the
+small build missed gave DR-40, and its fix, the Q1.15 decay table with
+``SHALLOW_LIMIT`` 0, was reviewed in the same way and gave DR-41 to DR-49.
+Where a finding has no
 fix, the known-issue list of the README carries it. The findings are given in
 the following table.
 
@@ -172,8 +175,8 @@ DR-31  Medium   REF with a faint bottom within about 2 sigma  None. Section 5.5 
                 of the filtered pulse after the blanking. It
                 raises A_r and is partly subtracted from
                 itself, with SHALLOW clear.
-DR-32  Medium   Ratios of 1 or more, as just past the         None. Section 5.5 states that no entry holds  ``bottom_*`` unit testbench; known issue
-                reference bin or at offset 1 for an NIR       them. Known issue.
+DR-32  Medium   Ratios of 1 or more, as just past the         Decay-table entries are Q1.15 and hold        ``bottom_*`` unit testbench (ratios
+                reference bin or at offset 1 for an NIR       ratios up to 2 (section 5.5).                 near 2), ``bottom_ratio_*``
                 start with p near 256, cannot take the 5%
                 margin in Q0.16 entries.
 DR-33  Medium   One table made from clipped and unclipped     Section 5.5 states that such a table          Reading of section 5.5
@@ -198,6 +201,41 @@ DR-39  Medium   A table-window read with its AR handshake in  The table checkers
                 wdata follows the W register, and two
                 checkers demanded it stable for reads as well
                 and stopped the run.
+DR-40  High     Merged water of 0.15 to 0.33 m in the small   Decay-table entries are Q1.15, so the         ``bottom_merged_*``,
+                build, bottom a third of the green surface,   leftovers next to the start bin are           ``bottom_empty_*``,
+                20 to 34 dB. Entries held at 65535 left       subtracted, and section 5.5 gives             ``set_bottom_merged_*``,
+                ratios of 1 or more next to the start bin     ``SHALLOW_LIMIT`` 0 with thr_b at 6 sigma.    ``set_bottom_shallow_*`` (``make
+                unsubtracted, so SHALLOW_LIMIT had to stay at Water within about 2 samples stays a known    accuracy``), ``bottom_ratio_*``
+                3, and a residual two or three bins wide was  issue.
+                not flagged (up to 28% of records).
+DR-41  High     The limit-0 paragraph said that a return      The paragraph names the shot noise beyond     ``bottom_empty_*`` and the empty
+                without a bottom leaves no above bin, while   the 5% margin as what remains (section 5.5).  waters of ``set_bottom_merged_*`` (no
+                the shot noise of a strong surface and its                                                  SHALLOW, ``make accuracy``)
+                backscatter is not in thr_b.
+DR-42  High     An NIR start over a weak or absent green      The procedure leaves out returns whose ratio  ``make model-checks`` (table maker
+                surface under backscatter gives ratios of 2   raised by 5% exceeds 65535 / 32768, and       leaves such a return out)
+                to 2.7. Taken into the table, they hold its   their records keep the excess (section 5.5).
+                blanked entries at 65535 and hide merged
+                bottoms of every other return.
+DR-43  Medium   "6 sigma of the filtered noise" could not be  sigma is the standard deviation of y in a     Reading of section 5.5; the sets'
+                set from the registers, because L leaves out  gate without returns (section 5.5).           BOT_FACTOR comes from the channel
+                the filter's noise gain and the noise's                                                     noise and the template
+                correlation.
+DR-44  Medium   At limit 0 a resolved bottom whose rising     Section 5.5 states it, with its reach.        ``set_bottom_shallow_*`` (resolved
+                edge lies in the blanking sets SHALLOW, up to Known issue.                                  bottoms with SHALLOW, ``make
+                about 2.3 m at the reset blanking.                                                          accuracy``); known issue
+DR-45  Medium   Whether a merged bottom is flagged depends on Section 5.5 gives the reach for a bottom of   ``set_bottom_merged_*`` (SHALLOW per
+                its amplitude against the surface's, not on   a third of the green surface. Water closer    band of water path); known issue
+                the distance alone.                           than about 2 samples stays a known issue.
+DR-46  High     The residual needs 26 bits signed with        The residual and the fit operands are         ``bottom_*`` unit testbench (full-
+                ratios up to 2, and the text gave no range.   widened, and section 5.5 states the range.    scale A, ratios near 2)
+DR-47  Low      An entry above 65535 and the end of the       An entry is held at 65535, where raising      Reading of section 5.5
+                raising were not stated.                      stops (section 5.5).
+DR-48  Low      With DECAY_STEP 1 or 2 or with PHASE the 5%   Section 5.5 states that the margin holds at   Reading of section 5.5
+                margin holds only at the entries' offsets.    the entries' own offsets.
+DR-49  Low      The paragraph said a bottom is found in the   The wording is corrected, and the other       Reading of the documents
+                blanking, and Q0.16 was still named in other  documents name Q1.15.
+                documents.
 ====== ======== ============================================= ============================================= ========================================
 
 3 Budgets
