@@ -165,11 +165,11 @@ def test_nir_start_weak_green():
     # bottom at b0 = 150. NIR: b0 = 96, m = 100, pos = 26000. With w = 8,
     # d_nir = 103 <= d_green + 16 = 157 + 16, so the start is the NIR lane.
     # s = 100 + floor((384 - 128 + 128) / 256) = 101.
-    # Decay table 0.5 everywhere: A = y(101) = 80, so r = y - floor(80 * 32768 / 65536) = y - 40.
+    # Decay table 0.5 everywhere: A = y(101) = 80, so r = y - floor(80 * 16384 / 32768) = y - 40.
     gate = 256
     y = lane(gate, {99: 40, 100: 60, 101: 80, 102: 50,
                     150: 200, 151: 260, 152: 300, 153: 220, 154: 120})
-    decay = np.full(1024, 32768, dtype=np.int64)
+    decay = np.full(1024, 16384, dtype=np.int64)
     settings = BottomSettings(blank=16, factor=FACTOR, window=8,
                               offset_green=128, offset_nir=384)
     green = LaneSurface(True, start=150, peak=152, position=39040)
@@ -247,7 +247,7 @@ def test_start_rule_cases():
 def test_shallow_turbid():
     # Green start s = 20 with y(20) = 1024 and a turbid backscatter tail
     # y(20 + j) = 1000 - 20 j for j = 1..49. A = 1024, so the subtraction is
-    # floor(1024 D / 65536) = floor(D / 64). BOT_BLANK 16, so the merged width
+    # floor(1024 D / 32768) = floor(D / 32). BOT_BLANK 16, so the merged width
     # counts bins 21..36 and candidates start at bin 37. SHALLOW_LIMIT 3.
     gate = 128
     values = {20: 1024}
@@ -256,12 +256,13 @@ def test_shallow_turbid():
     green = LaneSurface(True, start=17, peak=20, position=5120)
     settings = BottomSettings(blank=16, factor=FACTOR, window=4, shallow_limit=3)
 
-    # Table that describes the water: D(0) = 65535, D(j) = 64 (1000 - 20 j).
-    # r(20) = 1024 - floor(1023.98) = 1, r(20 + j) = 0: merged 0, no flag, no bottom.
+    # Table that describes the water: D(0) = 32767, just under 1, and
+    # D(j) = 32 (1000 - 20 j). r(20) = 1024 - floor(1023.97) = 1,
+    # r(20 + j) = 0: merged 0, no flag, no bottom.
     described = np.zeros(1024, dtype=np.int64)
-    described[0] = 65535
+    described[0] = 32767
     for j in range(1, 50):
-        described[j] = 64 * (1000 - 20 * j)
+        described[j] = 32 * (1000 - 20 * j)
     result = bottom.search(y, flat_gain(gate), NOISE, settings, described, green, NONE)
     assert result.residual[20] == 1 and not result.residual[21:].any()
     assert result.merged == 0 and not result.shallow
@@ -327,25 +328,25 @@ def test_shallow_turbid():
 # Decay interpolation
 # ------------------------------------------------------------------------------
 def test_decay_interpolation():
-    # DECAY_STEP 2, T[0] = 40001, T[1] = 20000, T[2] = 0. With A = 65536 the
-    # subtraction is D itself. D(1) = 40001 + floor(-20001 / 4) = 35000,
+    # DECAY_STEP 2, T[0] = 40001, T[1] = 20000, T[2] = 0. With A = 32768 the
+    # subtraction is D itself, so r(0) = 32768 - 40001 = -7233. D(1) = 40001 + floor(-20001 / 4) = 35000,
     # D(2) = 40001 + floor(-40002 / 4) = 30000, D(3) = 40001 + floor(-60003 / 4)
     # = 25000, D(4) = 20000, D(5) = 15000, D(6) = 10000, D(7) = 5000, D(8) = 0.
     gate = 64
-    y = lane(gate, {0: 65536})
+    y = lane(gate, {0: 32768})
     table = np.zeros(1024, dtype=np.int64)
     table[0], table[1] = 40001, 20000
     settings = BottomSettings(decay_step=2, factor=FACTOR)
     green = LaneSurface(True, start=0, peak=0, position=0)
     result = bottom.search(y, flat_gain(gate), NOISE, settings, table, green, NONE)
-    assert result.residual[:9].tolist() == [25535, -35000, -30000, -25000, -20000,
+    assert result.residual[:9].tolist() == [-7233, -35000, -30000, -25000, -20000,
                                             -15000, -10000, -5000, 0]
 
     # Index held at 1,023: step 0, T[1022] = 2000, T[1023] = 1000, so
     # D(1022) = 2000, D(1023) = 1000, D(1500) = 1000. Step 1: D(2045) =
     # 2000 + floor(-1000 / 2) = 1500, D(2046) = D(2047) = 1000.
     gate = 2048
-    y = lane(gate, {0: 65536})
+    y = lane(gate, {0: 32768})
     table = np.zeros(1024, dtype=np.int64)
     table[1022], table[1023] = 2000, 1000
     result = bottom.search(y, flat_gain(gate), NOISE, BottomSettings(factor=FACTOR), table,
@@ -354,6 +355,38 @@ def test_decay_interpolation():
     result = bottom.search(y, flat_gain(gate), NOISE, BottomSettings(decay_step=1, factor=FACTOR),
                            table, green, NONE)
     assert result.residual[2044:2048].tolist() == [-2000, -1500, -1000, -1000]
+
+
+def test_decay_above_one():
+    # Green start s = 10 with A = y(10) = 1000 on the rising edge: the return
+    # peaks at y(11) = 1200 and its strong backscatter past BOT_BLANK 4 rises
+    # to y(15) = 1150. Entries above 32768 hold those ratios:
+    # T = 32768, 39322, 36045, 22938, 13108, 37684, 29492 (1, 1.2, 1.1, 0.7,
+    # 0.4, 1.15, 0.9, rounded up), and floor(1000 T / 32768) = 1000, 1200,
+    # 1100, 700, 400, 1150, 900, so every residual from s is 0.
+    # SHALLOW_LIMIT 0: merged 0, no flag, no candidate.
+    gate = 64
+    y = lane(gate, {10: 1000, 11: 1200, 12: 1100, 13: 700, 14: 400, 15: 1150, 16: 900})
+    green = LaneSurface(True, start=8, peak=10, position=2560)
+    settings = BottomSettings(blank=4, factor=FACTOR, window=4, shallow_limit=0)
+    table = np.zeros(1024, dtype=np.int64)
+    table[:7] = [32768, 39322, 36045, 22938, 13108, 37684, 29492]
+    result = bottom.search(y, flat_gain(gate), NOISE, settings, table, green, NONE)
+    assert not result.residual[10:17].any()
+    assert result.merged == 0 and not result.shallow and not result.candidates
+
+    # The same table with its entries cut at 32767, just under 1:
+    # floor(1000 * 32767 / 32768) = 999, so r(11) = 201 and r(12) = 101 are
+    # above thr 100 in the blanking: merged 2 > 0, SHALLOW. Past it r(15) =
+    # 151 is above and r(16) = 0 is not: candidate 15..19, width 1, m = 15,
+    # conf floor(604 / 100) = 6. Fit a = r(14) = 0, p = 151, q = r(16) = 0:
+    # num = 0, frac 0. pos = 3840, water_path = 3840 - 2560 = 1280.
+    cut = np.minimum(table, 32767)
+    result = bottom.search(y, flat_gain(gate), NOISE, settings, cut, green, NONE)
+    assert result.residual[10:17].tolist() == [1, 201, 101, 0, 0, 151, 0]
+    assert result.merged == 2 and result.shallow
+    assert [summary(c) for c in result.candidates] == [(15, 19, 1, 15, 151, 6)]
+    assert result.found and result.fraction == 0 and result.water_path == 1280
 
 
 # ------------------------------------------------------------------------------
@@ -494,21 +527,21 @@ def test_settings_from_copy():
 # Decay modes: reference amplitude (DECAY_MODE.REF)
 # ------------------------------------------------------------------------------
 def ref_table():
-    # T[0..4] = 16385, T[5] = 49152, T[6] = 32768, T[7] = 16384, the rest 0.
-    # DECAY_STEP 0, so D(j) = T[j].
+    # T[0..4] = 8193, just over 0.25, T[5] = 24576, T[6] = 16384, T[7] = 8192
+    # (0.75, 0.5, 0.25), the rest 0. DECAY_STEP 0, so D(j) = T[j].
     table = np.zeros(1024, dtype=np.int64)
-    table[:5] = 16385
-    table[5], table[6], table[7] = 49152, 32768, 16384
+    table[:5] = 8193
+    table[5], table[6], table[7] = 24576, 16384, 8192
     return table
 
 
 def test_ref_inside_gate():
     # s = m_green = 10, BOT_BLANK 4, A = y(10) = 1000, A_r = y(14) = 401.
-    # Blanked, floor(1000 * 16385 / 65536) = floor(250.02) = 250:
+    # Blanked, floor(1000 * 8193 / 32768) = floor(250.03) = 250:
     # r(10..14) = 750, 250, 50, 0, 151.
-    # Past the blanking with A_r: floor(401 * 49152 / 65536) = floor(300.75) = 300,
-    # floor(401 * 32768 / 65536) = floor(200.5) = 200,
-    # floor(401 * 16384 / 65536) = floor(100.25) = 100, then 0:
+    # Past the blanking with A_r: floor(401 * 24576 / 32768) = floor(300.75) = 300,
+    # floor(401 * 16384 / 32768) = floor(200.5) = 200,
+    # floor(401 * 8192 / 32768) = floor(100.25) = 100, then 0:
     # r(15) = 300 - 300 = 0, r(16) = 500 - 200 = 300, r(17) = 100 - 100 = 0,
     # r(20) = 150.
     gate = 64
@@ -525,8 +558,8 @@ def test_ref_inside_gate():
     assert result.merged == 2 and not result.shallow
     assert [summary(c) for c in result.candidates] == [(16, 24, 2, 16, 300, 12)]
 
-    # REF 0 takes A_r = A = 1000: floor(1000 * 49152 / 65536) = 750,
-    # floor(1000 * 32768 / 65536) = 500, floor(1000 * 16384 / 65536) = 250:
+    # REF 0 takes A_r = A = 1000: floor(1000 * 24576 / 32768) = 750,
+    # floor(1000 * 16384 / 32768) = 500, floor(1000 * 8192 / 32768) = 250:
     # r(15) = -450, r(16) = 0, r(17) = -150, r(20) = 150. The blanking is the
     # same. One candidate at 20 closing at 24, conf floor(600 / 100) = 6.
     settings = BottomSettings(blank=4, factor=FACTOR, window=4)
@@ -570,18 +603,18 @@ def test_ref_beyond_gate():
 # Decay modes: table moved by the start's phase (DECAY_MODE.PHASE)
 # ------------------------------------------------------------------------------
 def phase_table():
-    # D(0..6) = 60000, 40000, 30000, 20000, 10000, 8000, 4000 (DECAY_STEP 0)
+    # D(0..6) = 30000, 20000, 15000, 10000, 5000, 4000, 2000 (DECAY_STEP 0)
     table = np.zeros(1024, dtype=np.int64)
-    table[:7] = [60000, 40000, 30000, 20000, 10000, 8000, 4000]
+    table[:7] = [30000, 20000, 15000, 10000, 5000, 4000, 2000]
     return table
 
 
 def phase_search(position, green_offset=0, phase=True, nir=NONE, start_peak=10,
                  nir_offset=0):
-    """A = y(s) = 65536 and y = 0 after s, so r(s) = 65536 - E(0) and
+    """A = y(s) = 32768 and y = 0 after s, so r(s) = 32768 - E(0) and
     r(s + j) = -E(j) up to BOT_BLANK 4, then -D(j)."""
     gate = 64
-    y = lane(gate, {start_peak: 65536})
+    y = lane(gate, {start_peak: 32768})
     green = NONE if nir.found else LaneSurface(True, start=8, peak=start_peak,
                                                position=position)
     settings = BottomSettings(blank=4, factor=FACTOR, window=4, phase=phase,
@@ -592,110 +625,110 @@ def phase_search(position, green_offset=0, phase=True, nir=NONE, start_peak=10,
 def test_phase_positive():
     # pos = 2660, s = 10: p = 2660 - 2560 - 0 = 100. E(j) = D(j) +
     # floor(100 (D(j - 1) - D(j)) / 256):
-    # E(1) = 40000 + floor(2000000 / 256) = 40000 + floor(7812.5) = 47812
-    # E(2) = 30000 + floor(1000000 / 256) = 30000 + floor(3906.25) = 33906
-    # E(3) = 20000 + 3906 = 23906
-    # E(4) = 10000 + 3906 = 13906 (j = BOT_BLANK reads D(3))
-    # E(0) = D(0) = 60000, and j = 5, 6 keep D: 8000, 4000.
+    # E(1) = 20000 + floor(1000000 / 256) = 20000 + floor(3906.25) = 23906
+    # E(2) = 15000 + floor(500000 / 256) = 15000 + floor(1953.13) = 16953
+    # E(3) = 10000 + 1953 = 11953
+    # E(4) = 5000 + 1953 = 6953 (j = BOT_BLANK reads D(3))
+    # E(0) = D(0) = 30000, and j = 5, 6 keep D: 4000, 2000.
     result = phase_search(2660)
     assert result.phase == 100
-    assert result.moved.tolist() == [60000, 47812, 33906, 23906, 13906]
-    assert result.residual[10:17].tolist() == [5536, -47812, -33906, -23906, -13906,
-                                               -8000, -4000]
+    assert result.moved.tolist() == [30000, 23906, 16953, 11953, 6953]
+    assert result.residual[10:17].tolist() == [2768, -23906, -16953, -11953, -6953,
+                                               -4000, -2000]
 
 
 def test_phase_negative():
     # pos = 2460: p = -100. E(j) = D(j) + floor(100 (D(j + 1) - D(j)) / 256):
-    # E(1) = 40000 + floor(-1000000 / 256) = 40000 + floor(-3906.25) = 36093
-    # E(2) = 30000 - 3907 = 26093
-    # E(3) = 20000 - 3907 = 16093
-    # E(4) = 10000 + floor(100 (D(4) - D(4)) / 256) = 10000, because D(5) is
-    # taken as D(4) at j = BOT_BLANK. j = 5 keeps D(5) = 8000.
+    # E(1) = 20000 + floor(-500000 / 256) = 20000 + floor(-1953.13) = 18046
+    # E(2) = 15000 - 1954 = 13046
+    # E(3) = 10000 - 1954 = 8046
+    # E(4) = 5000 + floor(100 (D(4) - D(4)) / 256) = 5000, because D(5) is
+    # taken as D(4) at j = BOT_BLANK. j = 5 keeps D(5) = 4000.
     result = phase_search(2460)
     assert result.phase == -100
-    assert result.moved.tolist() == [60000, 36093, 26093, 16093, 10000]
-    assert result.residual[10:16].tolist() == [5536, -36093, -26093, -16093, -10000, -8000]
+    assert result.moved.tolist() == [30000, 18046, 13046, 8046, 5000]
+    assert result.residual[10:16].tolist() == [2768, -18046, -13046, -8046, -5000, -4000]
 
 
 def test_phase_zero_and_off():
     # pos = 2560: p = 0 and E = D.
     result = phase_search(2560)
     assert result.phase == 0
-    assert result.residual[10:16].tolist() == [5536, -40000, -30000, -20000, -10000, -8000]
+    assert result.residual[10:16].tolist() == [2768, -20000, -15000, -10000, -5000, -4000]
     # PHASE 0 with p = 100 in the trace: E = D all the same.
     result = phase_search(2660, phase=False)
     assert result.phase == 100
-    assert result.residual[10:16].tolist() == [5536, -40000, -30000, -20000, -10000, -8000]
+    assert result.residual[10:16].tolist() == [2768, -20000, -15000, -10000, -5000, -4000]
 
 
 def test_phase_clamp():
     # pos = 2860: 300 is held at 255.
-    # E(1) = 40000 + floor(255 * 20000 / 256) = 40000 + floor(19921.875) = 59921
-    # E(2) = 30000 + floor(255 * 10000 / 256) = 30000 + floor(9960.94) = 39960
-    # E(3) = 29960, E(4) = 19960
+    # E(1) = 20000 + floor(255 * 10000 / 256) = 20000 + floor(9960.94) = 29960
+    # E(2) = 15000 + floor(255 * 5000 / 256) = 15000 + floor(4980.47) = 19980
+    # E(3) = 14980, E(4) = 9980
     result = phase_search(2860)
     assert result.phase == 255
-    assert result.residual[10:16].tolist() == [5536, -59921, -39960, -29960, -19960, -8000]
+    assert result.residual[10:16].tolist() == [2768, -29960, -19980, -14980, -9980, -4000]
     # pos = 2260: -300 is held at -255.
-    # E(1) = 40000 + floor(-2550000 / 256) = 40000 + floor(-9960.94) = 30039
-    # E(2) = 20039, E(3) = 10039, E(4) = D(4) = 10000
+    # E(1) = 20000 + floor(-1275000 / 256) = 20000 + floor(-4980.47) = 15019
+    # E(2) = 10019, E(3) = 5019, E(4) = D(4) = 5000
     result = phase_search(2260)
     assert result.phase == -255
-    assert result.residual[10:16].tolist() == [5536, -30039, -20039, -10039, -10000, -8000]
+    assert result.residual[10:16].tolist() == [2768, -15019, -10019, -5019, -5000, -4000]
     # Exactly 255 and -255 are not changed: pos = 2815 and 2305.
     assert phase_search(2815).phase == 255 and phase_search(2305).phase == -255
-    # 256 is held: E(1) = 59921 as above
-    assert phase_search(2816).residual[11] == -59921
+    # 256 is held: E(1) = 29960 as above
+    assert phase_search(2816).residual[11] == -29960
 
 
 def test_phase_lane_offsets():
     # Green offset -40 with a green start: pos = 2600, s = 10,
     # p = 2600 - 2560 + 40 = 80.
-    # E(1) = 40000 + floor(80 * 20000 / 256) = 40000 + 6250 = 46250
-    # E(4) = 10000 + floor(80 * 10000 / 256) = 10000 + 3125 = 13125
+    # E(1) = 20000 + floor(80 * 10000 / 256) = 20000 + 3125 = 23125
+    # E(4) = 5000 + floor(80 * 5000 / 256) = 5000 + floor(1562.5) = 6562
     result = phase_search(2600, green_offset=-40)
-    assert result.phase == 80 and result.residual[11] == -46250 and result.residual[14] == -13125
+    assert result.phase == 80 and result.residual[11] == -23125 and result.residual[14] == -6562
 
     # NIR start: m_nir = 10, offsets NIR 128 and green -40:
     # s = 10 + floor((128 + 40 + 128) / 256) = 10 + 1 = 11. pos_start = 2700,
-    # p = 2700 - 256 * 11 + 40 = -76. y(11) = 65536.
-    # E(1) = 40000 + floor(76 * (30000 - 40000) / 256) = 40000 + floor(-2968.75) = 37031
-    # E(2) = 27031, E(3) = 17031, E(4) = D(4) = 10000 (j = BOT_BLANK, p < 0)
+    # p = 2700 - 256 * 11 + 40 = -76. y(11) = 32768.
+    # E(1) = 20000 + floor(76 * (15000 - 20000) / 256) = 20000 + floor(-1484.38) = 18515
+    # E(2) = 13515, E(3) = 8515, E(4) = D(4) = 5000 (j = BOT_BLANK, p < 0)
     nir = LaneSurface(True, start=8, peak=10, position=2700)
     result = phase_search(0, green_offset=-40, nir=nir, start_peak=11, nir_offset=128)
     assert result.start_lane == "nir" and result.start == 11 and result.phase == -76
-    assert result.residual[11:17].tolist() == [5536, -37031, -27031, -17031, -10000, -8000]
+    assert result.residual[11:17].tolist() == [2768, -18515, -13515, -8515, -5000, -4000]
 
 
 def test_phase_interpolated_step():
-    # DECAY_STEP 1, T[0] = 60000, T[1] = 40000, T[2] = 20000:
-    # D(0) = 60000, D(1) = 60000 + floor(-20000 / 2) = 50000, D(2) = 40000,
-    # D(3) = 30000, D(4) = 20000. p = 128, BOT_BLANK 4:
-    # E(1) = 50000 + floor(128 * 10000 / 256) = 55000, E(2) = 45000,
-    # E(3) = 35000, E(4) = 25000. D(5) = 20000 + floor(-20000 / 2) = 10000.
+    # DECAY_STEP 1, T[0] = 30000, T[1] = 20000, T[2] = 10000:
+    # D(0) = 30000, D(1) = 30000 + floor(-10000 / 2) = 25000, D(2) = 20000,
+    # D(3) = 15000, D(4) = 10000. p = 128, BOT_BLANK 4:
+    # E(1) = 25000 + floor(128 * 5000 / 256) = 27500, E(2) = 22500,
+    # E(3) = 17500, E(4) = 12500. D(5) = 10000 + floor(-10000 / 2) = 5000.
     gate = 64
-    y = lane(gate, {10: 65536})
+    y = lane(gate, {10: 32768})
     table = np.zeros(1024, dtype=np.int64)
-    table[:3] = [60000, 40000, 20000]
+    table[:3] = [30000, 20000, 10000]
     green = LaneSurface(True, start=8, peak=10, position=2688)
     settings = BottomSettings(blank=4, factor=FACTOR, window=4, phase=True, decay_step=1)
     result = bottom.search(y, flat_gain(gate), NOISE, settings, table, green, NONE)
     assert result.phase == 128
-    assert result.residual[10:16].tolist() == [5536, -55000, -45000, -35000, -25000, -10000]
+    assert result.residual[10:16].tolist() == [2768, -27500, -22500, -17500, -12500, -5000]
 
 
 def test_phase_and_ref():
-    # Both bits. A = 65536, A_r = max(0, y(14)) = 32768. p = 100 as in
+    # Both bits. A = 32768, A_r = max(0, y(14)) = 16384. p = 100 as in
     # test_phase_positive, so the blanking sees E with y(14) added:
-    # r(14) = 32768 - 13906 = 18862. Past it: floor(32768 * 8000 / 65536) = 4000,
-    # floor(32768 * 4000 / 65536) = 2000: r(15) = -4000, r(16) = -2000.
+    # r(14) = 16384 - 6953 = 9431. Past it: floor(16384 * 4000 / 32768) = 2000,
+    # floor(16384 * 2000 / 32768) = 1000: r(15) = -2000, r(16) = -1000.
     gate = 64
-    y = lane(gate, {10: 65536, 14: 32768})
+    y = lane(gate, {10: 32768, 14: 16384})
     green = LaneSurface(True, start=8, peak=10, position=2660)
     settings = BottomSettings(blank=4, factor=FACTOR, window=4, phase=True, ref=True)
     result = bottom.search(y, flat_gain(gate), NOISE, settings, phase_table(), green, NONE)
-    assert result.reference_amp == 32768 and result.phase == 100
-    assert result.residual[10:17].tolist() == [5536, -47812, -33906, -23906, 18862, -4000, -2000]
+    assert result.reference_amp == 16384 and result.phase == 100
+    assert result.residual[10:17].tolist() == [2768, -23906, -16953, -11953, 9431, -2000, -1000]
 
 
 def test_decay_mode_from_copy():
@@ -730,41 +763,54 @@ def collected_table(mode, y_values, position, margin=0.0):
 
 def test_decay_table_ref():
     # s = 10, BOT_BLANK 3, y(10..15) = 10000, 5000, 4500, 1000, 800, 400,
-    # margin 0, so each entry is ceil(65536 * ratio), at most 65535.
-    # Blanked, over A = 10000: 1 -> 65535, 0.5 -> 32768, 0.45 -> ceil(29491.2)
-    # = 29492, 0.1 -> ceil(6553.6) = 6554.
-    # Past it, REF 0 over A: 0.08 -> ceil(5242.88) = 5243, 0.04 -> 2622.
-    # REF 1 over A_r = y(13) = 1000: 0.8 -> ceil(52428.8) = 52429,
-    # 0.4 -> ceil(26214.4) = 26215.
+    # margin 0, so each entry is ceil(32768 * ratio), at most 65535.
+    # Blanked, over A = 10000: 1 -> 32768, 0.5 -> 16384, 0.45 -> ceil(14745.6)
+    # = 14746, 0.1 -> ceil(3276.8) = 3277.
+    # Past it, REF 0 over A: 0.08 -> ceil(2621.44) = 2622, 0.04 -> ceil(1310.72) = 1311.
+    # REF 1 over A_r = y(13) = 1000: 0.8 -> ceil(26214.4) = 26215,
+    # 0.4 -> ceil(13107.2) = 13108.
     shape = {10: 10000, 11: 5000, 12: 4500, 13: 1000, 14: 800, 15: 400}
     table = collected_table(0, shape, 2560)
-    assert table[:7].tolist() == [65535, 32768, 29492, 6554, 5243, 2622, 0]
+    assert table[:7].tolist() == [32768, 16384, 14746, 3277, 2622, 1311, 0]
     table = collected_table(1, shape, 2560)
-    assert table[:7].tolist() == [65535, 32768, 29492, 6554, 52429, 26215, 0]
-    # Margin 5%: 0.5 -> ceil(34406.4) = 34407, 0.8 -> ceil(55050.24) = 55051
+    assert table[:7].tolist() == [32768, 16384, 14746, 3277, 26215, 13108, 0]
+    # Margin 5%: 0.5 -> ceil(17203.2) = 17204, 0.8 -> ceil(27525.12) = 27526
     table = collected_table(1, shape, 2560, margin=0.05)
-    assert table[1] == 34407 and table[4] == 55051
+    assert table[1] == 17204 and table[4] == 27526
+
+
+def test_decay_table_above_one():
+    # A green return that peaks after its start bin: y(10..14) = 10000, 12000,
+    # 11000, 7000, 3000, BOT_BLANK 3. Ratios above 1 are kept up to
+    # 65535 / 32768: 1.2 -> ceil(39321.6) = 39322, 1.1 -> ceil(36044.8) = 36045,
+    # 0.7 -> ceil(22937.6) = 22938, 0.3 -> ceil(9830.4) = 9831. Margin 5%:
+    # 1.26 -> ceil(41287.68) = 41288. A ratio of 2.5 is held at 65535.
+    shape = {10: 10000, 11: 12000, 12: 11000, 13: 7000, 14: 3000}
+    table = collected_table(0, shape, 2560)
+    assert table[:6].tolist() == [32768, 39322, 36045, 22938, 9831, 0]
+    assert collected_table(0, shape, 2560, margin=0.05)[1] == 41288
+    assert collected_table(0, {10: 10000, 11: 25000}, 2560)[1] == 65535
 
 
 def test_decay_table_phase():
     # pos = 2432: p = -128, shape 1, 0.5, 0.45, 0.1 over A, BOT_BLANK 3.
     # Read at offset j + 0.5 and interpolated to whole offsets:
-    # offset 1: 0.5 + 0.5 (1 - 0.5) = 0.75 -> 49152
-    # offset 2: 0.45 + 0.5 (0.5 - 0.45) = 0.475 -> ceil(31129.6) = 31130
-    # offset 3 = BOT_BLANK with p < 0 keeps 0.1 -> 6554, offset 0 keeps 65535.
-    # E of p = -128 must cover ceil(65536 r(j)) = 32768, 29492, 6554:
-    # E(1) = 49152 + floor(128 (31130 - 49152) / 256) = 49152 - 9011 = 40141, covered
-    # E(2) = 31130 + floor(128 (6554 - 31130) / 256) = 31130 - 12288 = 18842,
-    #   short by 10650, so D(2) and D(3) are raised to 41780 and 17204
+    # offset 1: 0.5 + 0.5 (1 - 0.5) = 0.75 -> 24576
+    # offset 2: 0.45 + 0.5 (0.5 - 0.45) = 0.475 -> ceil(15564.8) = 15565
+    # offset 3 = BOT_BLANK with p < 0 keeps 0.1 -> 3277, offset 0 keeps 32768.
+    # E of p = -128 must cover ceil(32768 r(j)) = 16384, 14746, 3277:
+    # E(1) = 24576 + floor(128 (15565 - 24576) / 256) = 24576 - 4506 = 20070, covered
+    # E(2) = 15565 + floor(128 (3277 - 15565) / 256) = 15565 - 6144 = 9421,
+    #   short by 5325, so D(2) and D(3) are raised to 20890 and 8602
     # E(3) = D(3), covered.
-    # Again: E(1) = 49152 + floor(128 (41780 - 49152) / 256) = 45466,
-    # E(2) = 41780 + floor(128 (17204 - 41780) / 256) = 29492, E(3) = 17204.
-    # Offset 4 over A: 800 / 10000 = 0.08 -> 5243 (REF 0).
+    # Again: E(1) = 24576 + floor(128 (20890 - 24576) / 256) = 22733,
+    # E(2) = 20890 + floor(128 (8602 - 20890) / 256) = 14746, E(3) = 8602.
+    # Offset 4 over A: 800 / 10000 = 0.08 -> 2622 (REF 0).
     shape = {10: 10000, 11: 5000, 12: 4500, 13: 1000, 14: 800}
     table = collected_table(2, shape, 2432)
-    assert table[:6].tolist() == [65535, 49152, 41780, 17204, 5243, 0]
+    assert table[:6].tolist() == [32768, 24576, 20890, 8602, 2622, 0]
     # The moved table of the search covers the return: with A = 10000,
-    # floor(10000 E(j) / 65536) = 6937, 4500, 2625 against y = 5000, 4500, 1000.
+    # floor(10000 E(j) / 32768) = 6937, 4500, 2625 against y = 5000, 4500, 1000.
     import regs
 
     gate = 1024
@@ -772,8 +818,8 @@ def test_decay_table_phase():
     green = LaneSurface(True, start=8, peak=10, position=2432)
     settings = BottomSettings(blank=3, factor=FACTOR, window=8, phase=True)
     result = bottom.search(y, flat_gain(gate), NOISE, settings, table, green, NONE)
-    assert result.moved.tolist() == [65535, 45466, 29492, 17204]
-    assert result.residual[11:14].tolist() == [5000 - 6937, 0, 1000 - 2625]
+    assert result.moved.tolist() == [32768, 22733, 14746, 8602]
+    assert result.residual[10:14].tolist() == [0, 5000 - 6937, 0, 1000 - 2625]
     assert regs.DECAY_MODE_PHASE == 2
 
 
