@@ -200,17 +200,36 @@ CLIPPED_SCENE = dict(surface_counts=(5000.0, 20000.0), bottom_counts=(40.0, 200.
                      blank=14, shallow_limit=SHALLOW_LIMIT, decay_mode=MODE_REF, levels=5,
                      nir_snr=(25.0, 40.0), green_snr=(25.0, 35.0))
 
-# Merged shallow returns at the reset blanking and shallow limit, with PHASE:
-# the bottom 2 to 4.5 samples of water path behind the surface, whose green
-# and NIR returns are three and two times the bottom. The returns without a
-# bottom lie under backscatter that lasts long or is strong.
+# Merged shallow returns at the reset blanking, with PHASE: the bottom 2 to
+# 4.5 samples of water path behind the surface, whose green and NIR returns
+# are three and two times the bottom. The returns without a bottom lie under
+# backscatter that lasts long or is strong. These use the setting for merged
+# water, BOT_FACTOR at 6 filtered-noise deviations and SHALLOW_LIMIT 0, so
+# that one above bin in the blanking flags SHALLOW.
 MERGED = Water("merged", volume=(0.15, 0.15), decay=(60.0, 60.0))
 LONG = Water("long", volume=(0.1, 0.1), decay=(100.0, 100.0))
 STRONG = Water("strong", volume=(0.7, 0.7), decay=(20.0, 20.0))
+MERGED_BOT_MARGIN = 6.0
+MERGED_SHALLOW_LIMIT = 0
 MERGED_SCENE = dict(surface_over_bottom=(3.0, 2.0), bottom_counts=(40.0, 200.0),
                     depth=((1.0, (metres(2.0), metres(4.5))),), bottom_stretch=(1.0, 1.0),
                     decay_mode=MODE_PHASE, levels=5, nir_snr=(25.0, 40.0),
-                    green_snr=(25.0, 35.0), **RESET_SEARCH)
+                    green_snr=(25.0, 35.0), blank=BOT_BLANK,
+                    shallow_limit=MERGED_SHALLOW_LIMIT, bot_margin=MERGED_BOT_MARGIN)
+# SURF_WINDOW for the strongest green return that these plans draw: a surface
+# of 600 counts over a bottom of 200, or under backscatter of 0.7 of it. Its
+# filtered peak is about 90 thresholds in the small build and 310 in the
+# large, and with a filtered pulse of 2.8 bins w - 1 >= 2.8 sqrt(2 ln R)
+# gives 9.5 and 10.6. The NIR surface of 400 counts (41 thresholds) needs 9.
+MERGED_WINDOW = {"small": 10, "large": 11}
+MERGED_LARGE = dict(AIRCRAFT, window=MERGED_WINDOW["large"])
+MERGED_SMALL = dict(DRONE, window=MERGED_WINDOW["small"])
+
+# Strong backscatter as in the empty cases, over resolved bottoms in half the
+# sequences. Next to the start bin and in the backscatter the returns reach
+# ratios above 1, whose table entries lie above 32768. Entries cut at 1 would
+# leave those bins above the threshold and flag SHALLOW.
+ABOVE_ONE_SCENE = dict(MERGED_SCENE, depth=((1.0, (metres(32.0), metres(80.0))),))
 
 PLANS = {
     "bottom_accuracy_large": Plan(
@@ -263,22 +282,28 @@ PLANS = {
         **DRONE, **CLIPPED_SCENE),
     "bottom_merged_large": Plan(
         seed=50801, water=MERGED, segments=(Segment(1, 40, None),), bottom_share=1.0,
-        **AIRCRAFT, **MERGED_SCENE),
+        **MERGED_LARGE, **MERGED_SCENE),
     "bottom_merged_small": Plan(
         seed=50802, water=MERGED, segments=(Segment(1, 40, None),), bottom_share=1.0,
-        **DRONE, **MERGED_SCENE),
+        **MERGED_SMALL, **MERGED_SCENE),
     "bottom_empty_long_large": Plan(
         seed=50901, water=LONG, segments=(Segment(1, 20, None),), bottom_share=0.0,
-        **AIRCRAFT, **MERGED_SCENE),
+        **MERGED_LARGE, **MERGED_SCENE),
     "bottom_empty_long_small": Plan(
         seed=50902, water=LONG, segments=(Segment(1, 20, None),), bottom_share=0.0,
-        **DRONE, **MERGED_SCENE),
+        **MERGED_SMALL, **MERGED_SCENE),
     "bottom_empty_strong_large": Plan(
         seed=51001, water=STRONG, segments=(Segment(1, 20, None),), bottom_share=0.0,
-        **AIRCRAFT, **MERGED_SCENE),
+        **MERGED_LARGE, **MERGED_SCENE),
     "bottom_empty_strong_small": Plan(
         seed=51002, water=STRONG, segments=(Segment(1, 20, None),), bottom_share=0.0,
-        **DRONE, **MERGED_SCENE),
+        **MERGED_SMALL, **MERGED_SCENE),
+    "bottom_decay_above_one_large": Plan(
+        seed=51101, water=STRONG, segments=(Segment(1, 40, None),), bottom_share=0.5,
+        **MERGED_LARGE, **ABOVE_ONE_SCENE),
+    "bottom_decay_above_one_small": Plan(
+        seed=51102, water=STRONG, segments=(Segment(1, 40, None),), bottom_share=0.5,
+        **MERGED_SMALL, **ABOVE_ONE_SCENE),
 }
 
 

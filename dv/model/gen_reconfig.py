@@ -108,14 +108,15 @@ DECAY_SHAPES = [(sigma, volume, length) for sigma in (1.7, 2.0)
 
 
 def decay_table(values, build, margin=1.3):
-    """Decay table (Q0.16) of the surface tail and volume backscatter.
+    """Decay table (Q1.15) of the surface tail and volume backscatter.
 
     Noise-free green returns pass through the model's combination and filter
     at a flat gain. For every offset from a start bin at the peak or one bin
     either side, the largest ratio y(s + j) / y(s) is kept, raised by margin
     for the gain's slope, and each entry takes the largest ratio over the bins
     that it interpolates, so that a return without a bottom leaves no residual
-    from its shape.
+    from its shape. Ratios above 1, next to a start bin before the peak, are
+    kept up to 65535 / 32768.
     """
     figures = regs.FIGURES[build]
     copy = regs.default_copy(figures)
@@ -140,13 +141,14 @@ def decay_table(values, build, margin=1.3):
             for start in (peak - 1, peak, peak + 1):
                 tail = y[start:].astype(np.float64) / float(y[start])
                 ratio[:tail.size] = np.maximum(ratio[:tail.size], tail)
-    ratio = np.minimum(ratio * margin, 1.0)
+    ratio = ratio * margin
+    unit = float(1 << bottom.DECAY_SHIFT)
     step = 1 << values[regs.DECAY_STEP]
     table = np.zeros(regs.TABLE_ENTRIES, dtype=np.int64)
     for entry in range(min(regs.TABLE_ENTRIES, gate // step + 1)):
         low, high = max(0, (entry - 1) * step), min(gate, (entry + 1) * step + 1)
         if low < high:
-            table[entry] = min(0xFFFF, int(np.ceil(65536.0 * ratio[low:high].max())))
+            table[entry] = min(0xFFFF, int(np.ceil(unit * ratio[low:high].max())))
     return table
 
 
