@@ -749,16 +749,20 @@ def test_decay_mode_from_copy():
 # ------------------------------------------------------------------------------
 # Decay tables by mode (section 5.5 procedure)
 # ------------------------------------------------------------------------------
-def collected_table(mode, y_values, position, margin=0.0):
+def collected_envelope(mode, y_values, position, margin=0.0):
     import calibration
     import regs
 
     values = {regs.BOT_BLANK: 3, regs.DECAY_MODE: mode, regs.SURF_WINDOW: 8}
-    envelope = calibration.Envelope(calibration.settings_copy(values, "small"), "small")
+    envelope = calibration.Envelope(calibration.settings_copy(values, "small"), "small", margin)
     y = lane(1024, y_values)
     green = LaneSurface(True, start=8, peak=10, position=position)
     assert envelope.add({"green": green, "nir": NONE, "green_y": y})
-    return envelope.table(0, margin)
+    return envelope
+
+
+def collected_table(mode, y_values, position, margin=0.0):
+    return collected_envelope(mode, y_values, position, margin).table(0)
 
 
 def test_decay_table_ref():
@@ -784,12 +788,19 @@ def test_decay_table_above_one():
     # 11000, 7000, 3000, BOT_BLANK 3. Ratios above 1 are kept up to
     # 65535 / 32768: 1.2 -> ceil(39321.6) = 39322, 1.1 -> ceil(36044.8) = 36045,
     # 0.7 -> ceil(22937.6) = 22938, 0.3 -> ceil(9830.4) = 9831. Margin 5%:
-    # 1.26 -> ceil(41287.68) = 41288. A ratio of 2.5 is held at 65535.
+    # 1.26 -> ceil(41287.68) = 41288.
     shape = {10: 10000, 11: 12000, 12: 11000, 13: 7000, 14: 3000}
     table = collected_table(0, shape, 2560)
     assert table[:6].tolist() == [32768, 39322, 36045, 22938, 9831, 0]
     assert collected_table(0, shape, 2560, margin=0.05)[1] == 41288
-    assert collected_table(0, {10: 10000, 11: 25000}, 2560)[1] == 65535
+    # Margin 5%: a ratio of 1.9 gives 1.995 -> ceil(65372.16) = 65373, which an
+    # entry holds. Ratios of 1.95 (2.0475 with the margin) and 2.5 exceed
+    # 65535 / 32768, so those returns are left out and the table stays 0.
+    assert collected_table(0, {10: 10000, 11: 19000}, 2560, margin=0.05)[1] == 65373
+    for high in (19500, 25000):
+        envelope = collected_envelope(0, {10: 10000, 11: high}, 2560, margin=0.05)
+        assert envelope.left_out == 1
+        assert not envelope.table(0).any()
 
 
 def test_decay_table_phase():
