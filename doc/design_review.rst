@@ -176,7 +176,7 @@ DR-31  Medium   REF with a faint bottom within about 2 sigma  None. Section 5.5 
                 raises A_r and is partly subtracted from
                 itself, with SHALLOW clear.
 DR-32  Medium   Ratios of 1 or more, as just past the         Decay-table entries are Q1.15 and hold        ``bottom_*`` unit testbench (ratios
-                reference bin or at offset 1 for an NIR       ratios up to 2 (section 5.5).                 near 2), ``bottom_ratio_*``
+                reference bin or at offset 1 for an NIR       ratios up to 2 (section 5.5).                 near 2), ``bottom_decay_above_one_*``
                 start with p near 256, cannot take the 5%
                 margin in Q0.16 entries.
 DR-33  Medium   One table made from clipped and unclipped     Section 5.5 states that such a table          Reading of section 5.5
@@ -205,8 +205,8 @@ DR-40  High     Merged water of 0.15 to 0.33 m in the small   Decay-table entrie
                 build, bottom a third of the green surface,   leftovers next to the start bin are           ``bottom_empty_*``,
                 20 to 34 dB. Entries held at 65535 left       subtracted, and section 5.5 gives             ``set_bottom_merged_*``,
                 ratios of 1 or more next to the start bin     ``SHALLOW_LIMIT`` 0 with thr_b at 6 sigma.    ``set_bottom_shallow_*`` (``make
-                unsubtracted, so SHALLOW_LIMIT had to stay at Water within about 2 samples stays a known    accuracy``), ``bottom_ratio_*``
-                3, and a residual two or three bins wide was  issue.
+                unsubtracted, so SHALLOW_LIMIT had to stay at Water within about 2 samples stays a known    accuracy``),
+                3, and a residual two or three bins wide was  issue.                                        ``bottom_decay_above_one_*``
                 not flagged (up to 28% of records).
 DR-41  High     The limit-0 paragraph said that a return      The paragraph names the shot noise beyond     ``bottom_empty_*`` and the empty
                 without a bottom leaves no above bin, while   the 5% margin as what remains (section 5.5).  waters of ``set_bottom_merged_*`` (no

@@ -231,40 +231,47 @@ is coastal (backscatter of 0.15 to 0.25 of the green surface), the surface
 is reported by the NIR lane, DECAY_MODE is 0, and BOT_BLANK is 20 with a
 SHALLOW_LIMIT of 2, which places the SHALLOW boundary at 1.5 m.
 
-======================= ======== ==================================================
-Case                    Shots    Content
-======================= ======== ==================================================
-bottom_accuracy_*       40, 60   Bottoms at 1.6 to 30 m and 18 to 34 dB in 80% of
-                                 the shots
-bottom_weak_n64_large,  192, 256 Three sequences of 64 shots (large) and 16 of 16
-bottom_weak_n16_small            shots (small), bottoms of 2 to 6 dB and 4 to 7 dB
-                                 per shot at 8 to 30 m, reset BOT_BLANK and
-                                 SHALLOW_LIMIT
-bottom_clipped_*        24, 40   Green surface at 1.2 to 2 times the clipping
-                                 level, half the NIR surfaces clipped, bottoms at
-                                 1.6 to 12 m and 18 to 26 dB in 85% of the shots
-bottom_shallow_*        24, 40   Depths of 0.3 to 1.45 m (70%) and 1.6 to 3 m
-                                 (30%), a bottom in 85% of the shots
-bottom_gate_end_*       24, 40   Every bottom peak from 6 samples before the gate's
-                                 last sample to 3 samples after it
-bottom_backscatter_*    88, 104  Turbid water at 1.6 to 6 m, then one sequence of 64
-                                 shots (large) or four of 16 (small) with bottoms
-                                 of 14 to 20 dB per shot
-bottom_clipped_ref_*    24, 40   The clipped surfaces and backscatter of the
-                                 clipped sets (section 4.1) with DECAY_MODE.REF and
-                                 BOT_BLANK 14, a bottom in 80% of the shots
-bottom_merged_*         40, 40   Every bottom 2 to 4.5 samples of water path (0.15
-                                 to 0.33 m) behind the surface, with a peak of 40
-                                 to 200 counts, and green and NIR surfaces three
-                                 and two times the bottom
-bottom_empty_long_*     20, 20   No bottom, backscatter of 0.1 of the surface with a
-                                 1/e length of 100 samples
-bottom_empty_strong_*   20, 20   No bottom, backscatter of 0.7 of the surface with a
-                                 1/e length of 20 samples
-======================= ======== ==================================================
+========================= ======== ==================================================
+Case                      Shots    Content
+========================= ======== ==================================================
+bottom_accuracy_*         40, 60   Bottoms at 1.6 to 30 m and 18 to 34 dB in 80% of
+                                   the shots
+bottom_weak_n64_large,    192, 256 Three sequences of 64 shots (large) and 16 of 16
+bottom_weak_n16_small              shots (small), bottoms of 2 to 6 dB and 4 to 7 dB
+                                   per shot at 8 to 30 m, reset BOT_BLANK and
+                                   SHALLOW_LIMIT
+bottom_clipped_*          24, 40   Green surface at 1.2 to 2 times the clipping
+                                   level, half the NIR surfaces clipped, bottoms at
+                                   1.6 to 12 m and 18 to 26 dB in 85% of the shots
+bottom_shallow_*          24, 40   Depths of 0.3 to 1.45 m (70%) and 1.6 to 3 m
+                                   (30%), a bottom in 85% of the shots
+bottom_gate_end_*         24, 40   Every bottom peak from 6 samples before the gate's
+                                   last sample to 3 samples after it
+bottom_backscatter_*      88, 104  Turbid water at 1.6 to 6 m, then one sequence of 64
+                                   shots (large) or four of 16 (small) with bottoms
+                                   of 14 to 20 dB per shot
+bottom_clipped_ref_*      24, 40   The clipped surfaces and backscatter of the
+                                   clipped sets (section 4.1) with DECAY_MODE.REF and
+                                   BOT_BLANK 14, a bottom in 80% of the shots
+bottom_merged_*           40, 40   Every bottom 2 to 4.5 samples of water path (0.15
+                                   to 0.33 m) behind the surface, with a peak of 40
+                                   to 200 counts, and green and NIR surfaces three
+                                   and two times the bottom
+bottom_empty_long_*       20, 20   No bottom, backscatter of 0.1 of the surface with a
+                                   1/e length of 100 samples
+bottom_empty_strong_*     20, 20   No bottom, backscatter of 0.7 of the surface with a
+                                   1/e length of 20 samples
+bottom_decay_above_one_*  40, 40   The strong backscatter of bottom_empty_strong_*,
+                                   whose decay ratios next to the start bin reach
+                                   about 1.2, with bottoms at 32 to 80 samples in
+                                   half the sequences
+========================= ======== ==================================================
 
-The merged and empty cases run DECAY_MODE.PHASE at the reset BOT_BLANK of 24
-and SHALLOW_LIMIT of 3, with the surfaces of the merged cases. The clipped
+The merged, empty and above-one cases run DECAY_MODE.PHASE at the reset
+BOT_BLANK of 24 with SHALLOW_LIMIT 0 and a bottom threshold of 6
+filtered-noise deviations, the setting that the interface specification,
+section 5.5, gives for merged water, and SURF_WINDOW 11 (large) and 10
+(small) by the rule of section 5.4 for their strongest return. The clipped
 reference cases keep the reset SHALLOW_LIMIT of 3.
 
 Every bottom case and set has a decay table of its own, made by the procedure
