@@ -209,13 +209,11 @@ CLIPPED_SCENE = dict(surface_counts=(5000.0, 20000.0), bottom_counts=(40.0, 200.
 MERGED = Water("merged", volume=(0.15, 0.15), decay=(60.0, 60.0))
 LONG = Water("long", volume=(0.1, 0.1), decay=(100.0, 100.0))
 STRONG = Water("strong", volume=(0.7, 0.7), decay=(20.0, 20.0))
-MERGED_BOT_MARGIN = 6.0
-MERGED_SHALLOW_LIMIT = 0
+MERGED_SEARCH = dict(blank=BOT_BLANK, shallow_limit=0, bot_margin=6.0)
 MERGED_SCENE = dict(surface_over_bottom=(3.0, 2.0), bottom_counts=(40.0, 200.0),
                     depth=((1.0, (metres(2.0), metres(4.5))),), bottom_stretch=(1.0, 1.0),
                     decay_mode=MODE_PHASE, levels=5, nir_snr=(25.0, 40.0),
-                    green_snr=(25.0, 35.0), blank=BOT_BLANK,
-                    shallow_limit=MERGED_SHALLOW_LIMIT, bot_margin=MERGED_BOT_MARGIN)
+                    green_snr=(25.0, 35.0), **MERGED_SEARCH)
 # SURF_WINDOW for the strongest green return that these plans draw: a surface
 # of 600 counts over a bottom of 200, or under backscatter of 0.7 of it. Its
 # filtered peak is about 90 thresholds in the small build and 310 in the

@@ -229,12 +229,6 @@ def clipped_jobs(build, seed, cases, mode=gen_bottom.MODE_REF):
 SHALLOW_BANDS = ((0.15, (0.0, 0.15)), (0.15, (0.15, 0.35)), (0.2, (0.35, 0.75)),
                  (0.2, (0.75, 1.45)), (0.3, (1.6, 3.0)))
 
-# Merged water as section 5.5 of the interface specification flags it: a
-# table made by its procedure, a bottom threshold of 6 filtered-noise
-# deviations and SHALLOW_LIMIT 0, at the reset blanking
-MERGED_MARGIN = 6.0
-MERGED_SEARCH = dict(blank=gen_bottom.BOT_BLANK, shallow_limit=0, bot_margin=MERGED_MARGIN)
-
 
 def shallow_jobs(build, seed, cases, mode=gen_bottom.MODE_PHASE):
     """Shallow water from 0 m at the merged-water settings with PHASE, in
@@ -244,7 +238,7 @@ def shallow_jobs(build, seed, cases, mode=gen_bottom.MODE_PHASE):
     for number in range(1, cases + 1):
         plan = Plan(seed=seed + number, water=COASTAL, segments=mixed(70, 30, (20.0, 34.0)),
                     depth=SHALLOW_BANDS, bottom_share=1.0, nir_snr=(25.0, 40.0),
-                    green_snr=(25.0, 35.0), decay_mode=mode, **MERGED_SEARCH,
+                    green_snr=(25.0, 35.0), decay_mode=mode, **gen_bottom.MERGED_SEARCH,
                     **STRETCH, **scene)
         jobs.append(Job(f"set_bottom_shallow_{build}_{number}", f"set_bottom_shallow_{build}",
                         plan, "nir"))
@@ -296,7 +290,7 @@ def merged_jobs(build, seed, cases, empty):
     in each water without a bottom, at the merged-water settings with PHASE
     and the window of their strongest return."""
     scene = AIRCRAFT if build == "large" else DRONE
-    fields = dict(gen_bottom.MERGED_SCENE, depth=MERGED_DEPTH, **MERGED_SEARCH)
+    fields = dict(gen_bottom.MERGED_SCENE, depth=MERGED_DEPTH)
     plans = [(f"{number}", Plan(seed=seed + number, water=gen_bottom.MERGED,
                                 segments=(Segment(1, 100, None),), bottom_share=1.0,
                                 **scene, **fields))
