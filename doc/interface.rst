@@ -447,19 +447,34 @@ depth when the NIR lane sees the surface.
 
 Each lane with a surface has a decision bin *d* = min(*b*\ :sub:`0` + *w* −
 1, S − 1), the last bin of its window (section 5.4). The start bin *s* is
-chosen as follows:
+chosen as follows, with *k* = ``DECAY_MODE.LEAD`` (0 to 3 bins):
 
 1. When the NIR lane has a surface and either the green lane has none or
    *d*\ :sub:`nir` ≤ *d*\ :sub:`green` + 16, the start comes from the NIR
-   surface bin *m*\ :sub:`nir`, moved into the green lane by the lane offsets:
+   surface bin *m*\ :sub:`nir`, moved into the green lane by the lane offsets
+   and *k* bins ahead of the surface:
    *s* = *m*\ :sub:`nir` + floor((LANE_OFFSET\ :sub:`nir` −
-   LANE_OFFSET\ :sub:`green` + 128) / 256), held within *m*\ :sub:`nir` ± 16
-   and within 0 to S − 1. The start lane is the NIR lane.
-2. Otherwise, when the green lane has a surface, *s* = *m*\ :sub:`green` and
-   the start lane is the green lane.
+   LANE_OFFSET\ :sub:`green` + 128) / 256) − *k*, held within
+   *m*\ :sub:`nir` ± 16 and within 0 to S − 1. The start lane is the NIR lane.
+2. Otherwise, when the green lane has a surface, *s* = max(0,
+   *m*\ :sub:`green` − *k*) and the start lane is the green lane.
 3. Otherwise there is no bottom.
 
-The start amplitude is *A* = max(0, *y*\ (*s*)). The reference amplitude
+The start's phase is the distance in 1/256 bin from bin *s* + *k* to the
+start lane's surface in the green lane,
+
+    p = clamp(pos\ :sub:`start` − 256 (s + k) − LANE_OFFSET\ :sub:`green`, −255, 255)
+
+where pos\ :sub:`start` is the corrected surface position of the start lane
+(section 5.4). The start amplitude is *A* = max(0, *y*\ (*s*)) when *k* is
+0 or ``DECAY_MODE.PHASE`` is 0. When *k* is above 0 and ``PHASE`` is 1, *A*
+is *y* read *k* bins before the surface, between bin *s* and its neighbour
+on the surface's side:
+
+    A = max(0, y(s) + floor(\|p\| × (y(s + sgn p) − y(s)) / 256))
+
+with *y*\ (*s* + sgn *p*) taken as *y*\ (*s*) when that bin lies outside
+the gate or *p* = 0. The reference amplitude
 *A*\ :sub:`r` is *A* when ``DECAY_MODE.REF`` is 0. When it is 1,
 *A*\ :sub:`r` = max(0, *y*\ (*s* + ``BOT_BLANK``)), the level of the last
 blanked bin, or 0 when that bin lies beyond S − 1. For every bin *b* = *s* +
@@ -473,16 +488,12 @@ where *D* is read from the decay table (1,024 unsigned Q1.15 entries, ratios
 from 0 to 2 − 2\ :sup:`−15`) with
 2^\ ``DECAY_STEP`` bins per entry and interpolated as *G* in section 5.2.
 *E* = *D* when ``DECAY_MODE.PHASE`` is 0. When it is 1, *E* is *D* moved by
-the start's phase, the distance in 1/256 bin from bin *s* to the start lane's
-surface in the green lane,
-
-    p = clamp(pos\ :sub:`start` − 256 s − LANE_OFFSET\ :sub:`green`, −255, 255)
+the start's phase *p*,
 
     E(j) = D(j) + floor(\|p\| × (D(j − sgn p) − D(j)) / 256)   for 1 ≤ j ≤ BOT_BLANK
 
 with *E*\ (0) = *D*\ (0), and *D*\ (*j* + 1) taken as *D*\ (*j*) at *j* =
-``BOT_BLANK``. pos\ :sub:`start` is the corrected surface position of the
-start lane (section 5.4). The bottom threshold is thr\ :sub:`b`\ (*b*) =
+``BOT_BLANK``. The bottom threshold is thr\ :sub:`b`\ (*b*) =
 floor(floor(*L*\ :sub:`green` × *G*\ (*b*) / 4096) × BOT_FACTOR / 4096), and
 a bin is above when *r*\ (*b*) > thr\ :sub:`b`\ (*b*).
 
@@ -501,10 +512,22 @@ table's 5% margin. The reset value of 3 tolerates up to three such bins, or
 the leftovers of a lower threshold, and needs a brighter bottom than limit 0
 at the same distance. A merged bottom leaves above bins when its own return
 outweighs the rise of *A* that it causes and the backscatter that the table
-subtracts but that ends at the bottom. For pulses of 2 samples σ and a bottom
-of a third of the green surface this holds from about 2 samples of water
-path, and closer to the surface only for brighter bottoms. At limit 0 a
-resolved bottom whose rising edge still lies in the blanking also sets
+subtracts but that ends at the bottom.
+
+A bottom close behind the surface adds to *y* at the surface bin, so with
+*k* = 0 the scaled table subtracts much of the bottom with the surface. On
+the surface's rising edge its share is far smaller, and ``LEAD`` takes *A*
+there, read at a fixed distance from the surface so that it does not depend
+on the surface's sub-bin position. The blanking then starts *k* bins earlier
+and ``BOT_BLANK`` counts from there. For merged water with pulses of 2
+samples σ, ``LEAD`` 1 with ``PHASE`` 1, ``SHALLOW_LIMIT`` 0 and thr\ :sub:`b`
+at 6σ flags a bottom of a third of the green surface from about 2 samples
+of water path at 20 dB over the noise of one channel, and from about 1.5
+samples at 30 dB, and leaves returns without a bottom clean. A larger lead takes *A* further from the bottom but
+lower on the edge, where its noise and that of the position, scaled by the
+larger ratios of the table, reach the threshold in returns without a bottom,
+and where strong backscatter raises ratios past the entry limit. At limit 0
+a resolved bottom whose rising edge still lies in the blanking also sets
 SHALLOW, up to about σ\ :sub:`f` sqrt(2 ln *R*) bins past it for a bottom
 *R* times thr\ :sub:`b`, and the record then carries the bottom as well.
 
@@ -521,7 +544,8 @@ sub-bin phases and with the start lanes that the survey will use, through
 sections 5.2 to 5.5. Returns whose *A* (or *A*\ :sub:`r` past the blanking) is
 0 are left out. Each entry is first the largest ratio that any of them gives
 at its offset, *y*\ (*s* + *j*) / *A* inside the blanking (read at offset
-*j* − *p* / 256 when ``PHASE`` is 1) and *y*\ (*s* + *j*) / *A*\ :sub:`r`
+*j* − *p* / 256 when ``PHASE`` is 1, with *s*, *A* and *p* as above for the
+table's ``LEAD``) and *y*\ (*s* + *j*) / *A*\ :sub:`r`
 past it, raised by 5% and rounded up. Entries are then raised until 32768
 *y*\ (*s* + *j*) ≤ *A* *E*\ (*j*) inside the blanking and 32768 *y*\ (*s* +
 *j*) ≤ *A*\ :sub:`r` *D*\ (*j*) past it hold for every return and every
@@ -553,10 +577,13 @@ blanking adds to *A*\ :sub:`r` and is partly subtracted from itself.
 surface's sub-bin position, which a table made without it must cover, so
 that the merged width sees bottoms closer to the surface. The rest, up to
 1.6% of *A* for a green start and 6.5% for an NIR start at \|*p*\| near 256
-with a pulse of 2 samples sigma, comes from *A* itself, which is taken at
-bin *s* and not at the peak. The clamp of *p* holds only while the NIR start
-is not held at *m*\ :sub:`nir` ± 16, that is while \|LANE_OFFSET\ :sub:`nir`
-− LANE_OFFSET\ :sub:`green`\| is at most 16 × 256 − 128.
+with a pulse of 2 samples sigma and ``LEAD`` 0, comes from *A* itself, which
+is then taken at bin *s* and not at the peak. With ``LEAD`` above 0 the
+interpolated *A* leaves only the curvature of the edge between two bins.
+The clamp of *p* holds only while the NIR start is not held at
+*m*\ :sub:`nir` ± 16, that is while \|LANE_OFFSET\ :sub:`nir` −
+LANE_OFFSET\ :sub:`green`\| + 256 *k* is at most 16 × 256 − 128, and while
+the green start is not held at 0.
 
 Bins *s* to *s* + ``BOT_BLANK`` are blanked. From bin *s* + ``BOT_BLANK`` + 1
 on, a candidate opens at an above bin and closes at the fourth consecutive
@@ -831,7 +858,8 @@ Offset          Name                Access Fields (default)
 0x19C           GREEN_TAIL          RW     [7:0] tail weight *u*, unsigned Q0.8 (80, that is 5/16),
                                            [20:16] tail distance *d* in bins (8)
 0x1A0           DECAY_MODE          RW     [0] REF, reference amplitude past the blanking (0),
-                                           [1] PHASE, phase-moved table in the blanking (0)
+                                           [1] PHASE, phase-moved table in the blanking (0),
+                                           [9:8] LEAD, start bins ahead of the surface (0)
 0x200 + 4t      COEF_GREEN[t]       RW     [11:0] signed, t = 0 to 23 (0)
 0x280 + 4t      COEF_NIR[t]         RW     [11:0] signed, t = 0 to 23 (0)
 0x300           CNT_TRIGGERS        RO     Accepted triggers
