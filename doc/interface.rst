@@ -452,10 +452,11 @@ chosen as follows, with *k* = ``DECAY_MODE.LEAD`` (0 to 3 bins):
 1. When the NIR lane has a surface and either the green lane has none or
    *d*\ :sub:`nir` ≤ *d*\ :sub:`green` + 16, the start comes from the NIR
    surface bin *m*\ :sub:`nir`, moved into the green lane by the lane offsets
-   and *k* bins ahead of the surface:
-   *s* = *m*\ :sub:`nir` + floor((LANE_OFFSET\ :sub:`nir` −
-   LANE_OFFSET\ :sub:`green` + 128) / 256) − *k*, held within
-   *m*\ :sub:`nir` ± 16 and within 0 to S − 1. The start lane is the NIR lane.
+   and *k* bins ahead of the surface,
+   *s* = clamp(*m*\ :sub:`nir` + *o* − *k*, max(0, *m*\ :sub:`nir` − 16),
+   min(S − 1, *m*\ :sub:`nir` + 16)) with *o* =
+   floor((LANE_OFFSET\ :sub:`nir` − LANE_OFFSET\ :sub:`green` + 128) / 256).
+   The start lane is the NIR lane.
 2. Otherwise, when the green lane has a surface, *s* = max(0,
    *m*\ :sub:`green` − *k*) and the start lane is the green lane.
 3. Otherwise there is no bottom.
@@ -468,8 +469,8 @@ start lane's surface in the green lane,
 where pos\ :sub:`start` is the corrected surface position of the start lane
 (section 5.4). The start amplitude is *A* = max(0, *y*\ (*s*)) when *k* is
 0 or ``DECAY_MODE.PHASE`` is 0. When *k* is above 0 and ``PHASE`` is 1, *A*
-is *y* read *k* bins before the surface, between bin *s* and its neighbour
-on the surface's side:
+is *y* read *k* bins before the surface, between bin *s* and bin *s* + sgn
+*p*:
 
     A = max(0, y(s) + floor(\|p\| × (y(s + sgn p) − y(s)) / 256))
 
@@ -517,16 +518,27 @@ subtracts but that ends at the bottom.
 A bottom close behind the surface adds to *y* at the surface bin, so with
 *k* = 0 the scaled table subtracts much of the bottom with the surface. On
 the surface's rising edge its share is far smaller, and ``LEAD`` takes *A*
-there, read at a fixed distance from the surface so that it does not depend
-on the surface's sub-bin position. The blanking then starts *k* bins earlier
-and ``BOT_BLANK`` counts from there. For merged water with pulses of 2
-samples σ, ``LEAD`` 1 with ``PHASE`` 1, ``SHALLOW_LIMIT`` 0 and thr\ :sub:`b`
-at 6σ flags a bottom of a third of the green surface from about 2 samples
-of water path at 20 dB over the noise of one channel, and from about 1.5
-samples at 30 dB, and leaves returns without a bottom clean. A larger lead takes *A* further from the bottom but
-lower on the edge, where its noise and that of the position, scaled by the
-larger ratios of the table, reach the threshold in returns without a bottom,
-and where strong backscatter raises ratios past the entry limit. At limit 0
+there, read at a fixed distance from the surface so that, with ``PHASE`` 1,
+it does not depend on the surface's sub-bin position. ``LEAD`` is used with
+``PHASE`` 1 and ``DECAY_STEP`` 0, because without them the table must cover
+the change of *A* with the phase on the steep edge, and the peak falls
+between entries. It serves an NIR start, whose position the bottom does not
+move. A green start's fit is pulled late by a bottom close behind the
+surface, so its *A* moves up the edge with it and the lead gains little. The
+blanking starts *k* bins earlier and ``BOT_BLANK`` counts from there, so a
+blanking that must end at a given distance past the surface is raised by
+*k*. For merged water with pulses of 2 samples σ, an NIR start, ``LEAD`` 1
+with ``PHASE`` 1, ``SHALLOW_LIMIT`` 0 and thr\ :sub:`b` at 6σ flag nearly
+every bottom of a third of the green surface from 2 samples of water path
+at 20 dB (the bottom's peak over the noise σ of one channel), and from 1.5
+samples at 30 dB, and leave returns without a bottom under backscatter clean.
+The records left unflagged are mostly those whose NIR position lies late,
+toward the bottom, because *A* and *E* then move with it. A larger lead takes *A* further from the bottom but lower on the
+edge, where its noise and that of the position, scaled by the larger ratios
+of the table, reach the threshold in returns without a bottom, and where
+strong backscatter raises ratios past the entry limit. A start held at bin 0
+reads *A* and *p* away from the surface, and with ``LEAD`` 3 *A* is filtered
+partly from outside the gate for a surface bin up to 15. At limit 0
 a resolved bottom whose rising edge still lies in the blanking also sets
 SHALLOW, up to about σ\ :sub:`f` sqrt(2 ln *R*) bins past it for a bottom
 *R* times thr\ :sub:`b`, and the record then carries the bottom as well.
@@ -544,17 +556,23 @@ sub-bin phases and with the start lanes that the survey will use, through
 sections 5.2 to 5.5. Returns whose *A* (or *A*\ :sub:`r` past the blanking) is
 0 are left out. Each entry is first the largest ratio that any of them gives
 at its offset, *y*\ (*s* + *j*) / *A* inside the blanking (read at offset
-*j* − *p* / 256 when ``PHASE`` is 1, with *s*, *A* and *p* as above for the
-table's ``LEAD``) and *y*\ (*s* + *j*) / *A*\ :sub:`r`
+*j* − *p* / 256 when ``PHASE`` is 1, interpolated linearly between the
+return's own offsets, with *s*, *A* and *p* as above for the table's
+``LEAD``) and *y*\ (*s* + *j*) / *A*\ :sub:`r`
 past it, raised by 5% and rounded up. Entries are then raised until 32768
 *y*\ (*s* + *j*) ≤ *A* *E*\ (*j*) inside the blanking and 32768 *y*\ (*s* +
 *j*) ≤ *A*\ :sub:`r` *D*\ (*j*) past it hold for every return and every
-integer *j*. An entry is held at 65535, where the raising stops. Returns
+integer *j*, each shortfall raising every entry that *E*\ (*j*) or *D*\ (*j*)
+reads by the shortfall. An entry is held at 65535, where the raising stops. Returns
 whose largest ratio raised by 5% exceeds 65535 / 32768 are left out, because
 no entry holds them and they would raise the whole table over every other
 return. Such ratios come from an NIR start over a weak or absent green
-surface under backscatter, and those records keep the excess as residual,
-which can set SHALLOW. The 5% margin holds at each entry's own offset, and
+surface under backscatter, and from ``LEAD`` 2 or 3 under strong
+backscatter, and those records keep the excess as residual, which can set
+SHALLOW. A table holds for the ``LEAD``, ``PHASE``, ``REF``, ``DECAY_STEP``,
+``BOT_BLANK`` and lane offsets it was made with, so a commit that changes
+one of them must also swap in a table made for the new values (section
+8.5). The 5% margin holds at each entry's own offset, and
 between entries, where ``DECAY_STEP`` or ``PHASE`` interpolates, the raising
 alone keeps the residual of the table's returns at or below 0. The
 subtraction then leaves no positive residual from the return's shape, and
@@ -580,10 +598,9 @@ that the merged width sees bottoms closer to the surface. The rest, up to
 with a pulse of 2 samples sigma and ``LEAD`` 0, comes from *A* itself, which
 is then taken at bin *s* and not at the peak. With ``LEAD`` above 0 the
 interpolated *A* leaves only the curvature of the edge between two bins.
-The clamp of *p* holds only while the NIR start is not held at
-*m*\ :sub:`nir` ± 16, that is while \|LANE_OFFSET\ :sub:`nir` −
-LANE_OFFSET\ :sub:`green`\| + 256 *k* is at most 16 × 256 − 128, and while
-the green start is not held at 0.
+The clamp of *p* changes *p* only when the start is held, that is when
+*o* − *k* lies outside −16 to 16 or *s* is held within the gate, and by
+1/256 bin when *p* would be −256.
 
 Bins *s* to *s* + ``BOT_BLANK`` are blanked. From bin *s* + ``BOT_BLANK`` + 1
 on, a candidate opens at an above bin and closes at the fourth consecutive
