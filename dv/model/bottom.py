@@ -5,7 +5,7 @@
 5.5), from the green lane's filtered samples and both lanes' surfaces.
 
 ``search()`` returns a ``Bottom`` with the record's bottom fields and flags
-and a trace of the start, the reference amplitude and phase of DECAY_MODE,
+and a trace of the start, its lead, amplitudes and phase of DECAY_MODE,
 the residual, every candidate, the kept list and the selection.
 """
 
@@ -69,6 +69,7 @@ class BottomSettings:
     window: int = 8
     ref: bool = False
     phase: bool = False
+    lead: int = 0
 
     @classmethod
     def from_copy(cls, copy):
@@ -90,6 +91,7 @@ class BottomSettings:
             window=copy[regs.SURF_WINDOW] & 0x3F,
             ref=bool(copy[regs.DECAY_MODE] & regs.DECAY_MODE_REF),
             phase=bool(copy[regs.DECAY_MODE] & regs.DECAY_MODE_PHASE),
+            lead=regs.decay_lead(copy[regs.DECAY_MODE]),
         )
 
 
@@ -139,6 +141,7 @@ class Bottom:
     start_lane: str = None
     start_edge: bool = False
     start: int = None
+    lead: int = 0
     start_amp: int = 0
     start_position: int = 0
     reference_amp: int = 0
@@ -164,7 +167,8 @@ class Bottom:
     def describe(self):
         if self.start is None:
             return "  bottom no start"
-        lines = [f"  bottom start {self.start_lane} s={self.start} A={self.start_amp}"
+        lines = [f"  bottom start {self.start_lane} s={self.start} k={self.lead}"
+                 f" A={self.start_amp}"
                  f" A_r={self.reference_amp} p={self.phase}"
                  f" pos_start={self.start_position} merged={self.merged}"
                  f"{' SHALLOW' if self.shallow else ''}"]
@@ -196,10 +200,23 @@ def table_curve(table, step, length):
 
 
 def start_phase(start, start_position, settings):
-    """Distance in 1/256 bin from the start bin to the start lane's surface
-    in the green lane, clamped to +-255."""
-    return clamp(start_position - 256 * start - settings.offset_green, -PHASE_LIMIT,
-                 PHASE_LIMIT)
+    """Distance in 1/256 bin from bin s + k to the start lane's surface in
+    the green lane, clamped to +-255."""
+    return clamp(start_position - 256 * (start + settings.lead) - settings.offset_green,
+                 -PHASE_LIMIT, PHASE_LIMIT)
+
+
+def start_amplitude(y, start, phase, settings):
+    """A: y(s), or with LEAD and PHASE y read between bin s and its
+    neighbour on the surface's side, |p| / 256 of the way."""
+    level = int(y[start])
+    if settings.lead == 0 or not settings.phase or phase == 0:
+        return max(0, level)
+    neighbour_bin = start + (1 if phase > 0 else -1)
+    neighbour = level
+    if 0 <= neighbour_bin < len(y):
+        neighbour = int(y[neighbour_bin])
+    return max(0, level + ((abs(phase) * (neighbour - level)) >> 8))
 
 
 def reference_amplitude(y, start, amplitude, settings):
@@ -265,11 +282,12 @@ def start_bin(green, nir, settings, gate):
                        <= decision_bin(green, settings.window, gate) + NIR_DECISION_LEAD)
         if use_nir:
             shift = (settings.offset_nir - settings.offset_green + 128) // 256
-            start = clamp(nir.peak + shift, nir.peak - NIR_START_SPAN, nir.peak + NIR_START_SPAN)
+            start = clamp(nir.peak + shift - settings.lead, nir.peak - NIR_START_SPAN,
+                          nir.peak + NIR_START_SPAN)
             start = clamp(start, 0, gate - 1)
             return LANE_NIR, start, nir.position
     if green.found:
-        return LANE_GREEN, green.peak, green.position
+        return LANE_GREEN, max(0, green.peak - settings.lead), green.position
     return None, None, 0
 
 
@@ -296,13 +314,14 @@ def search(y, gain, noise, settings, decay, green, nir):
     # reported one, that is a green start under an NIR surface
     result.start_edge = lane == LANE_GREEN and nir.found and green.edge
     result.start = start
+    result.lead = settings.lead
     result.start_position = start_position
-    amplitude = max(0, int(y[start]))
+    phase = start_phase(start, start_position, settings)
+    result.phase = phase
+    amplitude = start_amplitude(y, start, phase, settings)
     result.start_amp = amplitude
     reference = reference_amplitude(y, start, amplitude, settings)
     result.reference_amp = reference
-    phase = start_phase(start, start_position, settings)
-    result.phase = phase
 
     # Decay curve D, and E over the blanking
     length = gate - start

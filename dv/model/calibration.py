@@ -204,7 +204,8 @@ class Envelope:
             return False
         self.returns += 1
         y = lanes["green_y"]
-        amplitude = max(0, int(y[start]))
+        phase = bottom.start_phase(start, position, search)
+        amplitude = bottom.start_amplitude(y, start, phase, search)
         if amplitude == 0:
             return True
         tail = y[start:].astype(np.float64)
@@ -231,7 +232,6 @@ class Envelope:
             return True
 
         # Blanked ratios, read at offset j - p / 256
-        phase = bottom.start_phase(start, position, search)
         self.ratio[blanked:ratio.size] = np.maximum(self.ratio[blanked:ratio.size],
                                                     ratio[blanked:])
         shape = tail / float(amplitude)

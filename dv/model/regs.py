@@ -111,6 +111,15 @@ STATUS_STAGED_GEN = 0xF << 12
 
 DECAY_MODE_REF = 1 << 0
 DECAY_MODE_PHASE = 1 << 1
+DECAY_MODE_LEAD_SHIFT = 8
+DECAY_MODE_LEAD = 0x3 << DECAY_MODE_LEAD_SHIFT
+DECAY_MODE_MASK = DECAY_MODE_REF | DECAY_MODE_PHASE | DECAY_MODE_LEAD
+
+
+def decay_lead(mode):
+    """LEAD field of a DECAY_MODE value, in bins."""
+    return (mode & DECAY_MODE_LEAD) >> DECAY_MODE_LEAD_SHIFT
+
 
 COUNTERS = [
     "TRIGGERS", "RECORDS", "DROPPED", "OVERRUNS", "T0_MISSING",
@@ -158,7 +167,7 @@ def setting_table(figures):
         (DECAY_STEP, "DECAY_STEP", 0x3, 0),
         (GROUP_INDEX, "GROUP_INDEX", 0xFFFFFF, 5620367),
         (GREEN_TAIL, "GREEN_TAIL", 0x1F00FF, 80 | 8 << 16),
-        (DECAY_MODE, "DECAY_MODE", 0x3, 0),
+        (DECAY_MODE, "DECAY_MODE", DECAY_MODE_MASK, 0),
     ]
     rows += [(COEF_GREEN + 4 * tap, f"COEF_GREEN[{tap}]", 0xFFF, 0) for tap in range(TAPS)]
     rows += [(COEF_NIR + 4 * tap, f"COEF_NIR[{tap}]", 0xFFF, 0) for tap in range(TAPS)]
@@ -315,9 +324,10 @@ class Settings:
 
     @property
     def decay_mode(self):
-        """REF and PHASE bits of DECAY_MODE."""
+        """REF and PHASE bits and the LEAD field of DECAY_MODE."""
         mode = self.copy[DECAY_MODE]
-        return bool(mode & DECAY_MODE_REF), bool(mode & DECAY_MODE_PHASE)
+        return (bool(mode & DECAY_MODE_REF), bool(mode & DECAY_MODE_PHASE),
+                decay_lead(mode))
 
     @property
     def coef_green(self):

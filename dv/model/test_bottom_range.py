@@ -742,8 +742,179 @@ def test_decay_mode_from_copy():
         copy[regs.DECAY_MODE] = mode
         settings = BottomSettings.from_copy(copy)
         assert (settings.ref, settings.phase) == (ref, phase), mode
+    # LEAD in bits 9:8, so the mask is 0x303: 0x302 is PHASE with k = 3, and
+    # bits 2 to 7 and 10 up are dropped from a written 0xFFFF_FC05
+    for mode, phase, lead in ((0x100, False, 1), (0x202, True, 2), (0x302, True, 3)):
+        copy[regs.DECAY_MODE] = mode
+        settings = BottomSettings.from_copy(copy)
+        assert (settings.ref, settings.phase, settings.lead) == (False, phase, lead), mode
     name, mask, default = regs.setting_table(regs.FIGURES["large"])[regs.DECAY_MODE]
-    assert (name, mask, default) == ("DECAY_MODE", 0x3, 0)
+    assert (name, mask, default) == ("DECAY_MODE", 0x303, 0)
+    import calibration
+
+    masked = calibration.settings_copy({regs.DECAY_MODE: 0xFFFFFC05}, "large")
+    assert masked[regs.DECAY_MODE] == 0x001
+
+
+# ------------------------------------------------------------------------------
+# Decay modes: start ahead of the surface (DECAY_MODE.LEAD)
+# ------------------------------------------------------------------------------
+# Green lane shared by the lead checks: a rising edge y(17..21) = 500, 1000,
+# 3000, 8000, 9000, zero elsewhere in a gate of 64 bins, BOT_BLANK 4.
+EDGE = {17: 500, 18: 1000, 19: 3000, 20: 8000, 21: 9000}
+
+
+def lead_search(lead, green=NONE, nir=NONE, phase=True, ref=False, green_offset=0,
+                nir_offset=0, values=EDGE, table=None):
+    gate = 64
+    y = lane(gate, values)
+    settings = BottomSettings(blank=4, factor=FACTOR, window=4, phase=phase, ref=ref,
+                              lead=lead, offset_green=green_offset, offset_nir=nir_offset)
+    decay = zero_decay() if table is None else table
+    return bottom.search(y, flat_gain(gate), NOISE, settings, decay, green, nir)
+
+
+def test_lead_green_start():
+    # m_green = 20, k = 1: s = max(0, 20 - 1) = 19.
+    # pos = 5200: p = 5200 - 256 (19 + 1) - 0 = 80 > 0, neighbour y(20):
+    # A = max(0, 3000 + floor(80 (8000 - 3000) / 256)) = 3000 + floor(1562.5) = 4562.
+    green = LaneSurface(True, start=17, peak=20, position=5200)
+    result = lead_search(1, green=green)
+    assert (result.start_lane, result.start, result.lead) == ("green", 19, 1)
+    assert result.phase == 80 and result.start_amp == 4562
+    # A_r = A with REF 0
+    assert result.reference_amp == 4562
+    assert " k=1 " in result.describe()
+    # k = 2: s = 18, p = 5200 - 5120 = 80, neighbour y(19):
+    # A = 1000 + floor(80 (3000 - 1000) / 256) = 1000 + floor(625) = 1625.
+    result = lead_search(2, green=green)
+    assert (result.start, result.phase, result.start_amp) == (18, 80, 1625)
+    # k = 0 keeps s = m_green = 20, p = 5200 - 5120 = 80 and A = y(20) = 8000.
+    result = lead_search(0, green=green)
+    assert (result.start, result.phase, result.start_amp) == (20, 80, 8000)
+
+
+def test_lead_amplitude_phases():
+    # p < 0: m_green = 20, k = 1, pos = 5000: s = 19, p = 5000 - 5120 = -120,
+    # neighbour y(18): A = 3000 + floor(120 (1000 - 3000) / 256)
+    # = 3000 + floor(-937.5) = 2062.
+    green = LaneSurface(True, start=17, peak=20, position=5000)
+    result = lead_search(1, green=green)
+    assert (result.start, result.phase, result.start_amp) == (19, -120, 2062)
+    assert result.reference_amp == 2062
+    # p = 0: pos = 5120, A = y(19) = 3000.
+    green = LaneSurface(True, start=17, peak=20, position=5120)
+    result = lead_search(1, green=green)
+    assert (result.start, result.phase, result.start_amp) == (19, 0, 3000)
+    # PHASE 0 with k = 1 and p = 80 in the trace: A = y(19) = 3000.
+    green = LaneSurface(True, start=17, peak=20, position=5200)
+    result = lead_search(1, green=green, phase=False)
+    assert (result.start, result.phase, result.start_amp) == (19, 80, 3000)
+    # p held at -255: pos = 4700, p = 4700 - 5120 = -420 -> -255,
+    # A = 3000 + floor(255 (1000 - 3000) / 256) = 3000 + floor(-1992.19) = 1007.
+    green = LaneSurface(True, start=17, peak=20, position=4700)
+    result = lead_search(1, green=green)
+    assert (result.phase, result.start_amp) == (-255, 1007)
+    # A falling edge that would take A below 0 is held at 0: y(18) = -4000,
+    # p = -120: 3000 + floor(120 (-4000 - 3000) / 256) = 3000 - 3282 = -282 -> 0.
+    green = LaneSurface(True, start=17, peak=20, position=5000)
+    result = lead_search(1, green=green, values={**EDGE, 18: -4000})
+    assert result.start_amp == 0
+
+
+def test_lead_residual():
+    # m_green = 20, k = 1, pos = 5200 as in test_lead_green_start: s = 19,
+    # p = 80, A = 4562. D(0) = 32768, D(1) = 16384, D(2..) = 0, PHASE 1:
+    # E(0) = 32768, E(1) = 16384 + floor(80 (32768 - 16384) / 256) = 21504,
+    # E(2) = 0 + floor(80 (16384 - 0) / 256) = 5120, E(3) = E(4) = 0.
+    # r(19) = 3000 - 4562 = -1562
+    # r(20) = 8000 - floor(4562 x 21504 / 32768) = 8000 - floor(2993.8) = 5007
+    # r(21) = 9000 - floor(4562 x 5120 / 32768) = 9000 - floor(712.8) = 8288
+    # Blanking s to s + 4 = 19 to 23, one bin earlier than with k = 0.
+    table = zero_decay()
+    table[:2] = [32768, 16384]
+    green = LaneSurface(True, start=17, peak=20, position=5200)
+    result = lead_search(1, green=green, table=table)
+    assert result.moved.tolist() == [32768, 21504, 5120, 0, 0]
+    assert result.residual[19:24].tolist() == [-1562, 5007, 8288, 0, 0]
+    assert result.merged == 2 and result.shallow is False
+
+
+def test_lead_nir_start():
+    # m_nir = 20, offsets NIR 128 and green -40: floor((128 + 40 + 128) / 256) = 1,
+    # k = 2: s = 20 + 1 - 2 = 19, within 20 +- 16.
+    # pos_start = 5200: p = 5200 - 256 (19 + 2) + 40 = -136, neighbour y(18):
+    # A = 3000 + floor(136 (1000 - 3000) / 256) = 3000 + floor(-1062.5) = 1937.
+    nir = LaneSurface(True, start=17, peak=20, position=5200)
+    result = lead_search(2, nir=nir, green_offset=-40, nir_offset=128)
+    assert (result.start_lane, result.start, result.lead) == ("nir", 19, 2)
+    assert (result.phase, result.start_amp, result.reference_amp) == (-136, 1937, 1937)
+    # REF 1 with BOT_BLANK 4: A_r = max(0, y(19 + 4)) = y(23) = 0, A is unchanged
+    result = lead_search(2, nir=nir, green_offset=-40, nir_offset=128, ref=True)
+    assert (result.start_amp, result.reference_amp) == (1937, 0)
+    # k = 3: s = 18, p = 5200 - 256 x 21 + 40 = -136 as before (s + k is
+    # unchanged), neighbour y(17): A = 1000 + floor(136 (500 - 1000) / 256)
+    # = 1000 + floor(-265.6) = 734.
+    result = lead_search(3, nir=nir, green_offset=-40, nir_offset=128)
+    assert (result.start, result.phase, result.start_amp) == (18, -136, 734)
+
+
+def test_lead_nir_hold():
+    # m_nir = 20, NIR offset -3800: floor((-3800 + 128) / 256) = floor(-14.34) = -15.
+    # k = 0: s = 5. k = 1: s = 4 = m_nir - 16. k = 2 and 3: 3 and 2 are held
+    # at m_nir - 16 = 4. p = pos - 256 (4 + k) with pos = 5200 is held at 255.
+    nir = LaneSurface(True, start=17, peak=20, position=5200)
+    starts = [lead_search(k, nir=nir, nir_offset=-3800).start for k in range(4)]
+    assert starts == [5, 4, 4, 4]
+    result = lead_search(3, nir=nir, nir_offset=-3800)
+    assert result.phase == 255
+    # y(4) = 0, y(5) = 0: A = 0 + floor(255 (0 - 0) / 256) = 0
+    assert result.start_amp == 0
+
+
+def test_lead_gate_ends():
+    # Green start at m_green = 1 with k = 3: s = max(0, 1 - 3) = 0. pos = 300:
+    # p = 300 - 256 (0 + 3) = -468 -> -255. The neighbour y(-1) lies outside
+    # the gate, so y(0) is taken: A = 700 + floor(255 (700 - 700) / 256) = 700.
+    values = {0: 700, 1: 900, 2: 600}
+    green = LaneSurface(True, start=0, peak=1, position=300)
+    result = lead_search(3, green=green, values=values)
+    assert (result.start, result.phase, result.start_amp) == (0, -255, 700)
+    # NIR start at m_nir = 2, offsets 0, k = 3: s = 2 + 0 - 3 = -1, within
+    # 2 +- 16, then held at 0. pos = 600: p = 600 - 768 = -168, A = y(0) = 700.
+    nir = LaneSurface(True, start=0, peak=2, position=600)
+    result = lead_search(3, nir=nir, values=values)
+    assert (result.start_lane, result.start, result.phase, result.start_amp) == (
+        "nir", 0, -168, 700)
+    # NIR start at the last bin: m_nir = 63, NIR offset 256: floor(384 / 256) = 1,
+    # k = 1: s = 63 = S - 1. pos = 16400: p = 16400 - 256 x 64 = 16 > 0, and
+    # y(64) lies outside the gate: A = y(63) = 400.
+    nir = LaneSurface(True, start=60, peak=63, position=16400)
+    result = lead_search(1, nir=nir, nir_offset=256, values={62: 200, 63: 400})
+    assert (result.start, result.phase, result.start_amp) == (63, 16, 400)
+
+
+def test_lead_decay_table():
+    # The table procedure takes s, A and p as the search does. LEAD 1 with
+    # PHASE, BOT_BLANK 3, m_green = 10, pos = 2624: s = 9, p = 2624 - 2560 = 64,
+    # A = 6000 + floor(64 (10000 - 6000) / 256) = 7000. Blanked ratios over A:
+    # 6000 / 7000 at j = 0 and 10000 / 7000 at j = 1.
+    shape = {8: 2000, 9: 6000, 10: 10000, 11: 5000, 12: 4500, 13: 1000, 14: 800}
+    mode = 2 | 1 << 8
+    envelope = collected_envelope(mode, shape, 2624)
+    assert envelope.returns == 1 and envelope.left_out == 0
+    assert {phase for _, phase in envelope.moved} == {64}
+    assert abs(envelope.moved[(0, 64)] - 6000 / 7000) < 1e-12
+    assert abs(envelope.moved[(1, 64)] - 10000 / 7000) < 1e-12
+    # The search with that table subtracts the whole return: no residual above 0
+    table = envelope.table(0)
+    gate = 1024
+    y = lane(gate, shape)
+    green = LaneSurface(True, start=8, peak=10, position=2624)
+    settings = BottomSettings(blank=3, factor=FACTOR, window=8, phase=True, lead=1)
+    result = bottom.search(y, flat_gain(gate), NOISE, settings, table, green, NONE)
+    assert (result.start, result.phase, result.start_amp) == (9, 64, 7000)
+    assert (result.residual[9:] <= 0).all()
 
 
 # ------------------------------------------------------------------------------
