@@ -193,6 +193,13 @@ reconfig_defaults_*  Every setting read after the initial reset and again after
                      back, and DECAY_MODE 3 is committed with the other
                      settings on six returns with a bottom under backscatter,
                      where the generator stops unless a record depends on it.
+decay_lead_*         DECAY_MODE.LEAD 1 to 3 with each combination of REF and
+                     PHASE, committed while idle, on NIR and green starts in
+                     mid-gate and at the gate's first bins. The generator
+                     stops unless the model shows a green start, a start held
+                     at bin 0, an NIR start held at *m*\ :sub:`nir` − 16, an
+                     interpolated *A* at *p* < 0 and at *p* > 0, and for each
+                     LEAD a record that differs from LEAD 0.
 invalid_*            ``adc_valid`` low in baseline windows and gates
 skew_*               Trigger edges missing, late or early on other channels
 random_1_* to        Seeded traffic that mixes the corner cases
@@ -257,6 +264,10 @@ bottom_merged_*           40, 40   Every bottom 2 to 4.5 samples of water path (
                                    to 0.33 m) behind the surface, with a peak of 40
                                    to 200 counts, and green and NIR surfaces three
                                    and two times the bottom
+bottom_merged_near_*      40, 40   The scene of bottom_merged_* with every bottom 1.5
+                                   to 2 samples of water path (0.11 to 0.15 m)
+                                   behind the surface and a peak of 126.5 to 200
+                                   counts, 30 to 34 dB over the noise of one channel
 bottom_empty_long_*       20, 20   No bottom, backscatter of 0.1 of the surface with a
                                    1/e length of 100 samples
 bottom_empty_strong_*     20, 20   No bottom, backscatter of 0.7 of the surface with a
@@ -267,8 +278,8 @@ bottom_decay_above_one_*  40, 40   The strong backscatter of bottom_empty_strong
                                    half the sequences
 ========================= ======== ==================================================
 
-The merged, empty and above-one cases run DECAY_MODE.PHASE at the reset
-BOT_BLANK of 24 with SHALLOW_LIMIT 0 and a bottom threshold of 6
+The merged, near, empty and above-one cases run DECAY_MODE.PHASE with LEAD 1 at
+the reset BOT_BLANK of 24 with SHALLOW_LIMIT 0 and a bottom threshold of 6
 filtered-noise deviations, the setting that the interface specification,
 section 5.5, gives for merged water, and SURF_WINDOW 11 (large) and 10
 (small) by the rule of section 5.4 for their strongest return. The clipped
@@ -322,6 +333,7 @@ set_bottom_clipped_large    5     300     225     Clipped surfaces over faint bo
                                                   DECAY_MODE.REF
 set_bottom_clipped_small    5     300     225     As the large build
 set_bottom_shallow_large    3     300     210     Depths from 0 m, DECAY_MODE.PHASE
+                                                  with LEAD 1
 set_bottom_shallow_small    3     300     210     As the large build
 set_bottom_merged_large     5     400     300     Bottoms 0 to 4.5 samples of water path
                                                   behind the surface, and water with
@@ -373,7 +385,7 @@ records with a bottom and 15 without.
 The shallow sets draw depths from 0 m in four bands, 0 to 0.15 m (15% of the
 bottoms), 0.15 to 0.35 m (15%), 0.35 to 0.75 m (20%) and 0.75 to 1.45 m
 (20%), and resolved bottoms at 1.6 to 3 m (30%), all at 20 to 34 dB in
-coastal water. They run DECAY_MODE.PHASE with the reset BOT_BLANK of 24,
+coastal water. They run DECAY_MODE.PHASE with LEAD 1, the reset BOT_BLANK of 24,
 SHALLOW_LIMIT 0 and a bottom threshold of 6 filtered-noise deviations, the
 settings that the interface specification, section 5.5, gives for merged
 water. Each case holds 70 records with a bottom and 30 without.

@@ -41,7 +41,8 @@ BOTTOM_CASES = ["bottom_accuracy_large", "bottom_accuracy_small", "bottom_weak_n
                 "bottom_shallow_large", "bottom_shallow_small", "bottom_gate_end_large",
                 "bottom_gate_end_small", "bottom_backscatter_large", "bottom_backscatter_small",
                 "bottom_clipped_ref_large", "bottom_clipped_ref_small", "bottom_merged_large",
-                "bottom_merged_small", "bottom_empty_long_large", "bottom_empty_long_small",
+                "bottom_merged_small", "bottom_merged_near_large", "bottom_merged_near_small",
+                "bottom_empty_long_large", "bottom_empty_long_small",
                 "bottom_empty_strong_large", "bottom_empty_strong_small",
                 "bottom_decay_above_one_large", "bottom_decay_above_one_small"]
 # Sets whose SHALLOW rate is also given per band of water path

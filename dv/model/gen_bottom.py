@@ -149,7 +149,7 @@ class Plan:
     lane: str = "nir"
     blank: int = RESOLVED_BLANK
     shallow_limit: int = RESOLVED_SHALLOW_LIMIT
-    decay_mode: int = 0      # DECAY_MODE: REF and PHASE bits
+    decay_mode: int = 0      # DECAY_MODE: REF and PHASE bits, LEAD field
     surface_counts: tuple = None        # green and NIR surface peaks, drawn apart
     surface_over_bottom: tuple = None   # green and NIR surface over the bottom peak
     bottom_counts: tuple = None         # bottom peak instead of the segment's SNR
@@ -178,9 +178,15 @@ NEAR = ((1.0, (1.6, 6.0)),)
 SHALLOW = ((0.7, (0.3, 1.45)), (0.3, (1.6, 3.0)))
 DEEP = ((1.0, (8.0, 30.0)),)
 
-# DECAY_MODE bits
+# DECAY_MODE bits and fields
 MODE_REF = regs.DECAY_MODE_REF
 MODE_PHASE = regs.DECAY_MODE_PHASE
+MODES = [mode for mode in range(regs.DECAY_MODE_MASK + 1) if not mode & ~regs.DECAY_MODE_MASK]
+
+
+def mode_lead(bins):
+    """DECAY_MODE.LEAD field of a start bins ahead of the surface."""
+    return bins << regs.DECAY_MODE_LEAD_SHIFT
 
 
 def metres(samples):
@@ -200,20 +206,20 @@ CLIPPED_SCENE = dict(surface_counts=(5000.0, 20000.0), bottom_counts=(40.0, 200.
                      blank=14, shallow_limit=SHALLOW_LIMIT, decay_mode=MODE_REF, levels=5,
                      nir_snr=(25.0, 40.0), green_snr=(25.0, 35.0))
 
-# Merged shallow returns at the reset blanking, with PHASE: the bottom 2 to
-# 4.5 samples of water path behind the surface, whose green and NIR returns
-# are three and two times the bottom. The returns without a bottom lie under
-# backscatter that lasts long or is strong. These use the setting for merged
-# water, BOT_FACTOR at 6 filtered-noise deviations and SHALLOW_LIMIT 0, so
-# that one above bin in the blanking flags SHALLOW.
+# Merged shallow returns at the reset blanking: the bottom 2 to 4.5 samples
+# of water path behind the surface, whose green and NIR returns are three and
+# two times the bottom. The returns without a bottom lie under backscatter
+# that lasts long or is strong. These use the setting for merged water, LEAD 1
+# with PHASE, BOT_FACTOR at 6 filtered-noise deviations and SHALLOW_LIMIT 0,
+# so that one above bin in the blanking flags SHALLOW.
 MERGED = Water("merged", volume=(0.15, 0.15), decay=(60.0, 60.0))
 LONG = Water("long", volume=(0.1, 0.1), decay=(100.0, 100.0))
 STRONG = Water("strong", volume=(0.7, 0.7), decay=(20.0, 20.0))
-MERGED_SEARCH = dict(blank=BOT_BLANK, shallow_limit=0, bot_margin=6.0)
+MERGED_MODE = MODE_PHASE | mode_lead(1)
+MERGED_SEARCH = dict(blank=BOT_BLANK, shallow_limit=0, bot_margin=6.0, decay_mode=MERGED_MODE)
 MERGED_SCENE = dict(surface_over_bottom=(3.0, 2.0), bottom_counts=(40.0, 200.0),
                     depth=((1.0, (metres(2.0), metres(4.5))),), bottom_stretch=(1.0, 1.0),
-                    decay_mode=MODE_PHASE, levels=5, nir_snr=(25.0, 40.0),
-                    green_snr=(25.0, 35.0), **MERGED_SEARCH)
+                    levels=5, nir_snr=(25.0, 40.0), green_snr=(25.0, 35.0), **MERGED_SEARCH)
 # SURF_WINDOW for the strongest green return that these plans draw: a surface
 # of 600 counts over a bottom of 200, or under backscatter of 0.7 of it. Its
 # filtered peak is about 90 thresholds in the small build and 310 in the
@@ -228,6 +234,12 @@ MERGED_SMALL = dict(DRONE, window=MERGED_WINDOW["small"])
 # ratios above 1, whose table entries lie above 32768. Entries cut at 1 would
 # leave those bins above the threshold and flag SHALLOW.
 ABOVE_ONE_SCENE = dict(MERGED_SCENE, depth=((1.0, (metres(32.0), metres(80.0))),))
+
+# Merged bottoms closer to the surface, 1.5 to 2 samples of water path, with
+# peaks of 126.5 to 200 counts, 30 to 34 dB over the noise of 4 counts of one
+# channel
+NEAR_SCENE = dict(MERGED_SCENE, depth=((1.0, (metres(1.5), metres(2.0))),),
+                  bottom_counts=(126.5, 200.0))
 
 PLANS = {
     "bottom_accuracy_large": Plan(
@@ -284,6 +296,12 @@ PLANS = {
     "bottom_merged_small": Plan(
         seed=50802, water=MERGED, segments=(Segment(1, 40, None),), bottom_share=1.0,
         **MERGED_SMALL, **MERGED_SCENE),
+    "bottom_merged_near_large": Plan(
+        seed=51201, water=MERGED, segments=(Segment(1, 40, None),), bottom_share=1.0,
+        **MERGED_LARGE, **NEAR_SCENE),
+    "bottom_merged_near_small": Plan(
+        seed=51202, water=MERGED, segments=(Segment(1, 40, None),), bottom_share=1.0,
+        **MERGED_SMALL, **NEAR_SCENE),
     "bottom_empty_long_large": Plan(
         seed=50901, water=LONG, segments=(Segment(1, 20, None),), bottom_share=0.0,
         **MERGED_LARGE, **MERGED_SCENE),
@@ -953,7 +971,7 @@ def main():
                         help="print the calibrated settings and write nothing")
     parser.add_argument("--seed-offset", type=int, default=0,
                         help="added to every seed, for calibration runs outside the cases")
-    parser.add_argument("--decay-mode", type=int, choices=range(4),
+    parser.add_argument("--decay-mode", type=int, choices=MODES, metavar="MODE",
                         help="DECAY_MODE of every case and its table, for comparisons of the"
                              " model outside the cases")
     return generators.write_plans(parser, PLANS, HEADER, write)

@@ -1922,6 +1922,127 @@ def case_reconfig_defaults(build, name, seed):
 
 
 # ------------------------------------------------------------------------------
+# decay_lead: LEAD 1 to 3 with the REF and PHASE bits
+# ------------------------------------------------------------------------------
+def bottom_trace(shot, copy, gain, decay):
+    """Bottom search of the shot's streamed gate under a settings copy, with
+    the lanes it started from."""
+    lanes = reprocess(shot, copy, gain)
+    figures = shot.copy.figures
+    settings = regs.Settings(copy, figures)
+    curve = dsp.gain_curve(gain, settings.gain_step, figures.gate)
+    search = bottom.BottomSettings.from_copy(copy)
+    found = bottom.search(lanes["green_y"], curve, lanes["lane_noise"][0], search, decay,
+                          lanes["green"], lanes["nir"])
+    return found, lanes, search
+
+
+def case_decay_lead(build, name, seed):
+    large = build == "large"
+    scn = Traffic(name, build, 80000, seed)
+    gate = scn.figures.gate
+    period = 900 if large else 600
+    base = profile(build)
+    green_offset = base[regs.LANE_OFFSET] & 0xFFFF
+    # NIR offset 15 bins and 100/256 before the green one: the shift into the
+    # green lane is -15 bins, so k = 3 takes the start past m_nir - 16
+    nir_offset = (green_offset ^ 0x8000) - 0x8000 - 15 * 256 - 100
+    held_offsets = green_offset | (nir_offset & 0xFFFF) << 16
+    # NIR offset 120/256 after the green one: the green fit's tail correction
+    # and the profile's offsets leave p below 0 on these returns, and this
+    # takes the phase of an NIR start above 0
+    nir_offset = (green_offset ^ 0x8000) - 0x8000 + 120
+    late_offsets = green_offset | (nir_offset & 0xFFFF) << 16
+    lead = regs.DECAY_MODE_LEAD_SHIFT
+    groups = [
+        (1 << lead | regs.DECAY_MODE_PHASE, None),
+        (1 << lead | regs.DECAY_MODE_PHASE | regs.DECAY_MODE_REF, None),
+        (2 << lead, None),
+        (2 << lead | regs.DECAY_MODE_PHASE, late_offsets),
+        (3 << lead | regs.DECAY_MODE_REF, None),
+        (3 << lead | regs.DECAY_MODE_PHASE | regs.DECAY_MODE_REF, None),
+        (3 << lead | regs.DECAY_MODE_PHASE, held_offsets),
+    ]
+    gain = gain_table(seed)
+    decay = decay_table(base, build)
+    start = setup(scn, base, gain)
+
+    # Each group: NIR and green surfaces mid-gate, a green surface alone 20
+    # bins later at the other of two sub-bin positions, which alternate from
+    # group to group, and surfaces at the gate's first bins, green alone and
+    # with the NIR lane, all over backscatter and a bottom
+    triggers = {}
+    for number, (mode, lane_offset) in enumerate(groups):
+        result = scn.placement()
+        slots = [s.slot for s in result.shots if s.slot is not None]
+        scn.next_op = max([scn.next_op, start] + [slot + 40 for slot in slots])
+        scn.write(regs.CTRL, 0, resp=OKAY)
+        scn.skip(IDLE_COMMIT_WAIT)
+        scn.write(regs.DECAY_MODE, mode, resp=OKAY)
+        scn.write(regs.LANE_OFFSET, lane_offset or base[regs.LANE_OFFSET], resp=OKAY)
+        scn.write(regs.CTRL, COMMIT, resp=OKAY)
+        scn.skip(IDLE_COMMIT_WAIT)
+        scn.read(regs.STATUS)
+        scn.read(regs.DECAY_MODE)
+        scn.write(regs.CTRL, ENABLE, resp=OKAY)
+        at = scn.next_op + 40
+        middle = float(scn.rng.uniform(200, gate / 2))
+        shifts = (0.8, 0.3) if number % 2 else (0.3, 0.8)
+        returns = [(middle + shifts[0], 700.0, 500.0), (middle + 20.0 + shifts[1], 700.0, 0.0),
+                   (2.0, 700.0, 0.0), (2.5, 700.0, 500.0)]
+        triggers[mode, lane_offset] = []
+        for bin_, green, nir in returns:
+            scn.scene(at, bin_, green, nir, volume=150.0, decay=40.0,
+                      depth=float(scn.rng.uniform(60, 120)), bottom=300.0)
+            triggers[mode, lane_offset].append(at)
+            at += period
+
+    def checks(result):
+        by_trigger = {s.trigger: s for s in result.shots}
+        seen = set()
+        sensitive = set()
+        for (mode, _), group in triggers.items():
+            shots = [by_trigger[t] for t in group if t in by_trigger]
+            require(len(shots) == len(group), f"DECAY_MODE {mode:#x}: one shot per trigger")
+            for shot in shots:
+                copy = dict(shot.active.copy)
+                require(copy[regs.DECAY_MODE] == mode, f"seq {shot.seq}: DECAY_MODE active")
+                found, lanes, search = bottom_trace(shot, copy, gain, decay)
+                k = search.lead
+                if found.start is None:
+                    continue
+                green, nir = lanes["green"], lanes["nir"]
+                if found.start_lane == bottom.LANE_GREEN:
+                    seen.add("green start")
+                    if green.peak - k < 0 and found.start == 0:
+                        seen.add("start held at 0")
+                else:
+                    shift = (search.offset_nir - search.offset_green + 128) // 256
+                    if nir.peak + shift - k < 0 and found.start == 0:
+                        seen.add("start held at 0")
+                    if nir.peak + shift - k < nir.peak - bottom.NIR_START_SPAN:
+                        held = max(0, nir.peak - bottom.NIR_START_SPAN)
+                        require(found.start == held, f"seq {shot.seq}: NIR start not held")
+                        if held > 0:
+                            seen.add("NIR hold")
+                interpolated = search.phase and found.start_amp != max(0, int(
+                    lanes["green_y"][found.start]))
+                if interpolated and found.phase > 0:
+                    seen.add("A from p > 0")
+                if interpolated and found.phase < 0:
+                    seen.add("A from p < 0")
+                plain = dict(copy)
+                plain[regs.DECAY_MODE] = mode & ~regs.DECAY_MODE_LEAD
+                if (bottom_key(shot, copy, gain, decay)
+                        != bottom_key(shot, plain, gain, decay)):
+                    sensitive.add(k)
+        wanted = {"green start", "start held at 0", "NIR hold", "A from p > 0", "A from p < 0"}
+        require(wanted <= seen, f"missing {sorted(wanted - seen)}")
+        require(sensitive == {1, 2, 3}, f"records depend on LEAD only at k {sorted(sensitive)}")
+    return complete(scn, checks)
+
+
+# ------------------------------------------------------------------------------
 # Main
 # ------------------------------------------------------------------------------
 CASE_TABLE = {
@@ -1934,6 +2055,7 @@ CASE_TABLE = {
     "table_swap_read": case_table_swap_read,
     "table_read_write": case_table_read_write,
     "reconfig_defaults": case_reconfig_defaults,
+    "decay_lead": case_decay_lead,
 }
 RANDOM_SEEDS = (1, 2, 3)
 

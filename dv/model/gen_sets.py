@@ -230,15 +230,15 @@ SHALLOW_BANDS = ((0.15, (0.0, 0.15)), (0.15, (0.15, 0.35)), (0.2, (0.35, 0.75)),
                  (0.2, (0.75, 1.45)), (0.3, (1.6, 3.0)))
 
 
-def shallow_jobs(build, seed, cases, mode=gen_bottom.MODE_PHASE):
-    """Shallow water from 0 m at the merged-water settings with PHASE, in
-    cases of 70 records with a bottom and 30 without."""
+def shallow_jobs(build, seed, cases):
+    """Shallow water from 0 m at the merged-water settings, in cases of 70
+    records with a bottom and 30 without."""
     scene = AIRCRAFT if build == "large" else DRONE
     jobs = []
     for number in range(1, cases + 1):
         plan = Plan(seed=seed + number, water=COASTAL, segments=mixed(70, 30, (20.0, 34.0)),
                     depth=SHALLOW_BANDS, bottom_share=1.0, nir_snr=(25.0, 40.0),
-                    green_snr=(25.0, 35.0), decay_mode=mode, **gen_bottom.MERGED_SEARCH,
+                    green_snr=(25.0, 35.0), **gen_bottom.MERGED_SEARCH,
                     **STRETCH, **scene)
         jobs.append(Job(f"set_bottom_shallow_{build}_{number}", f"set_bottom_shallow_{build}",
                         plan, "nir"))
@@ -287,7 +287,7 @@ def merged_window(plans):
 
 def merged_jobs(build, seed, cases, empty):
     """Merged bottoms in cases of 100 records, then a case of empty records
-    in each water without a bottom, at the merged-water settings with PHASE
+    in each water without a bottom, at the merged-water settings
     and the window of their strongest return."""
     scene = AIRCRAFT if build == "large" else DRONE
     fields = dict(gen_bottom.MERGED_SCENE, depth=MERGED_DEPTH)
@@ -448,7 +448,7 @@ def main():
     parser.add_argument("--list", action="store_true", help="list the cases and their sets")
     parser.add_argument("-j", "--jobs", type=int, default=2,
                         help="worker processes (default 2)")
-    parser.add_argument("--decay-mode", type=int, choices=range(4),
+    parser.add_argument("--decay-mode", type=int, choices=gen_bottom.MODES, metavar="MODE",
                         help="DECAY_MODE of every case and its table, for comparisons of the"
                              " model outside the test list")
     args = parser.parse_args()
