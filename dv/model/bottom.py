@@ -207,8 +207,8 @@ def start_phase(start, start_position, settings):
 
 
 def start_amplitude(y, start, phase, settings):
-    """A: y(s), or with LEAD and PHASE y read between bin s and its
-    neighbour on the surface's side, |p| / 256 of the way."""
+    """A: y(s), or with LEAD and PHASE y read between bin s and bin
+    s + sgn p, |p| / 256 of the way."""
     level = int(y[start])
     if settings.lead == 0 or not settings.phase or phase == 0:
         return max(0, level)
