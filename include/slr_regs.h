@@ -7,7 +7,7 @@
 
 /* Release of the block that this map describes */
 #define SLR_RELEASE_MAJOR                   1u
-#define SLR_RELEASE_MINOR                   3u
+#define SLR_RELEASE_MINOR                   4u
 
 /* Offsets are byte addresses on the AXI4-Lite port. Each field has a mask,
  * already shifted into place, and the shift of its lowest bit. */
@@ -199,6 +199,8 @@
 #define SLR_DECAY_MODE_REF_SHIFT            0u
 #define SLR_DECAY_MODE_PHASE_MASK           0x00000002u
 #define SLR_DECAY_MODE_PHASE_SHIFT          1u
+#define SLR_DECAY_MODE_LEAD_MASK            0x00000300u
+#define SLR_DECAY_MODE_LEAD_SHIFT           8u
 
 /* Tap t from 0 to SLR_COEF_TAPS - 1, signed 12-bit values */
 #define SLR_COEF_TAPS                       24u

@@ -51,6 +51,7 @@ module slr_bottom
     logic [1:0]                         decay_step;
     logic [OFFSET_W-1:0]                offset;
     logic signed [SHIFT_BINS_W-1:0]     shift;
+    logic signed [ORIGIN_SHIFT_W-1:0]   origin_shift;
     logic [NUM_LANES-1:0][OFFSET_W-1:0] lane_offset;
     logic [TAIL_WEIGHT_W-1:0]           tail_weight;
     logic [TAIL_DISTANCE_W-1:0]         tail_distance;
@@ -64,6 +65,7 @@ module slr_bottom
   logic                                            gate_start;
   logic                                            gate_busy_q;
   logic                                            unit_busy;
+  logic signed [OFFSET_SUM_W-1:0]                  lead_term;
   logic signed [OFFSET_SUM_W-1:0]                  offset_sum;
   logic signed [ SHIFT_SUM_W-1:0]                  offset_shift;
   bottom_set_t                                     settings_next;
@@ -137,11 +139,14 @@ module slr_bottom
     end
   end
 
-  // NIR surface bin moved into the green lane, floor((o_nir - o_green + 128) / 256)
+  // NIR surface bin moved into the green lane and k bins ahead,
+  // floor((o_nir - o_green + 128) / 256) - k, taken as one sum with 128 - 256 k
   always_comb begin
+    lead_term = signed'(OFFSET_SUM_W'(HALF_BIN))
+                - signed'(OFFSET_SUM_W'({regs_bottom_settings.decay_mode.lead, FRAC_W'(0)}));
     offset_sum = OFFSET_SUM_W'(signed'(regs_bottom_settings.lane_offset[LANE_NIR]))
                  - OFFSET_SUM_W'(signed'(regs_bottom_settings.lane_offset[LANE_GREEN]))
-                 + OFFSET_SUM_W'(HALF_BIN);
+                 + lead_term;
     offset_shift = SHIFT_SUM_W'(offset_sum >>> FRAC_W);
 
     settings_next.blank = regs_bottom_settings.bot_blank;
@@ -163,6 +168,10 @@ module slr_bottom
     end else begin
       settings_next.shift = SHIFT_BINS_W'(offset_shift);
     end
+
+    // Phase origin s + k of an NIR start inside the gate
+    settings_next.origin_shift = ORIGIN_SHIFT_W'(settings_next.shift)
+                                 + signed'(ORIGIN_SHIFT_W'(regs_bottom_settings.decay_mode.lead));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -214,6 +223,8 @@ module slr_bottom
       .rst_n                   (rst_n),
       .line_start_gate         (gate_start),
       .regs_start_shift        (settings_q.shift),
+      .regs_start_origin_shift (settings_q.origin_shift),
+      .regs_start_lead         (settings_q.mode.lead),
       .regs_start_blank        (settings_q.blank),
       .regs_start_offset       (settings_q.lane_offset),
       .regs_start_tail_weight  (settings_q.tail_weight),

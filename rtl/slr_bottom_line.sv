@@ -38,6 +38,11 @@ module slr_bottom_line
 );
 
   localparam logic [GATE_CYCLE_W-1:0] GATE_CYCLE_MAX = '1;
+  localparam logic [GATE_BIN_W-1:0] BIN_LAST = GATE_BIN_W'(GATE_SAMPLES - 1);
+
+  if (STREAM_AGE < 2 || STREAM_AGE >= LINE_BEATS) begin : g_bad_stream_age
+    $error("slr_bottom_line: the start bin's neighbours are not in the line");
+  end
 
   // Decay of one bin with its steps to both neighbours
   typedef struct packed {
@@ -55,13 +60,23 @@ module slr_bottom_line
   logic        [ GATE_BEAT_W-1:0]                               stream_beat;
   logic        [      SLOT_W-1:0]                               start_slot;
   logic signed [      FILT_W-1:0]                               start_sample;
+  logic signed [      FILT_W-1:0]                               previous_sample;
+  logic signed [      FILT_W-1:0]                               next_sample;
+  logic signed [      FILT_W-1:0]                               start_sample_q;
+  logic signed [  AMP_DIFF_W-1:0]                               amp_step_previous_q;
+  logic signed [  AMP_DIFF_W-1:0]                               amp_step_next_q;
+  logic                                                         amp_lead;
+  logic        [ GATE_BEAT_W-1:0]                               move_beat;
+  logic                                                         amp_move_take;
+  logic signed [  AMP_MOVE_W-1:0]                               amp_move_next;
+  logic signed [  AMP_MOVE_W-1:0]                               amp_move_q;
+  logic signed [  AMP_DIFF_W-1:0]                               lead_sum;
+  logic        [       AMP_W-1:0]                               lead_amp;
   logic        [    FIT_AGES-1:0][BEAT_SAMPLES-1:0][FILT_W-1:0] nir_q;
   logic        [    REGION_W-1:0]                               ref_bin_q;
   logic        [ GATE_BEAT_W-1:0]                               ref_tap_beat;
   logic signed [      FILT_W-1:0]                               ref_sample;
   logic                                                         ref_take;
-  logic        [       AMP_W-1:0]                               start_amp;
-  logic        [       AMP_W-1:0]                               amp_q;
   logic        [       AMP_W-1:0]                               ref_amp_q;
 
   logic        [BEAT_SAMPLES-1:0][     TABLE_W-1:0]             held_q;
@@ -169,7 +184,6 @@ module slr_bottom_line
   assign stream_beat = GATE_BEAT_W'(gate_cycle_q - GATE_CYCLE_W'(STREAM_AGE));
   assign start_slot = start_line_bin[SLOT_W-1:0];
   assign start_sample = signed'(beat_q[STREAM_AGE-1].sample[start_slot]);
-  assign start_amp = (start_sample < 0) ? '0 : AMP_W'(start_sample);
 
   assign line_table_start = valid_q[STREAM_AGE-1] && start_line_found
                             && stream_beat == start_line_bin[GATE_BIN_W-1:SLOT_W];
@@ -191,15 +205,38 @@ module slr_bottom_line
                     && ref_bin_q < REGION_W'(GATE_SAMPLES)
                     && ref_tap_beat == ref_bin_q[GATE_BIN_W-1:SLOT_W];
 
-  always_ff @(posedge clk) begin
-    if (line_table_start) begin
-      amp_q <= start_amp;
+  // Neighbours of the start bin, from the older beat before slot 0 and the
+  // newer beat after the last slot. A bin outside the gate takes y(s).
+  always_comb begin
+    previous_sample = start_sample;
+    next_sample = start_sample;
+    if (start_slot == '0) begin
+      if (start_line_bin != '0) begin
+        previous_sample = signed'(beat_q[STREAM_AGE].sample[BEAT_SAMPLES-1]);
+      end
+    end else begin
+      previous_sample = signed'(beat_q[STREAM_AGE-1].sample[start_slot-1'b1]);
+    end
+    if (start_slot == SLOT_W'(BEAT_SAMPLES - 1)) begin
+      if (start_line_bin != BIN_LAST) begin
+        next_sample = signed'(beat_q[STREAM_AGE-2].sample[0]);
+      end
+    end else begin
+      next_sample = signed'(beat_q[STREAM_AGE-1].sample[start_slot+1'b1]);
     end
   end
 
   always_ff @(posedge clk) begin
     if (line_table_start) begin
-      ref_amp_q <= regs_line_mode.ref_level ? '0 : start_amp;
+      start_sample_q      <= start_sample;
+      amp_step_previous_q <= AMP_DIFF_W'(previous_sample) - AMP_DIFF_W'(start_sample);
+      amp_step_next_q     <= AMP_DIFF_W'(next_sample) - AMP_DIFF_W'(start_sample);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (line_table_start) begin
+      ref_amp_q <= '0;
     end else if (ref_take) begin
       ref_amp_q <= (ref_sample < 0) ? '0 : AMP_W'(ref_sample);
     end
@@ -254,7 +291,26 @@ module slr_bottom_line
   // --------------------------------------------------------------------------
 
   // A positive phase moves toward the bin before, a negative one toward the
-  // bin after
+  // bin after. The start amplitude moves the other way, toward the surface.
+  assign amp_lead = regs_line_mode.phase && regs_line_mode.lead != '0;
+  assign move_beat = GATE_BEAT_W'(gate_cycle_q - GATE_CYCLE_W'(DECAY_AGE + 2));
+  assign amp_move_take = valid_q[DECAY_AGE+1] && start_line_found
+                         && move_beat == start_line_bin[GATE_BIN_W-1:SLOT_W];
+
+  always_comb begin
+    amp_move_next = '0;
+    if (amp_lead) begin
+      amp_move_next = AMP_MOVE_W'(start_line_phase.negative ? amp_step_previous_q : amp_step_next_q)
+                      * signed'(AMP_MOVE_W'({1'b0, start_line_phase.magnitude}));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (amp_move_take) begin
+      amp_move_q <= amp_move_next;
+    end
+  end
+
   always_comb begin
     for (int slot = 0; slot < BEAT_SAMPLES; slot++) begin
       logic signed [DECAY_DIFF_W-1:0] step;
@@ -282,13 +338,18 @@ module slr_bottom_line
   // --------------------------------------------------------------------------
 
   // E lies between a bin's value and its neighbour's, so it fits the table
-  // width. Bins past the blanking take the reference amplitude.
+  // width, and so does A. Bins past the blanking take the reference level
+  // when REF is set.
+  assign lead_sum = AMP_DIFF_W'(start_sample_q) + AMP_DIFF_W'(amp_move_q >>> FRAC_W);
+  assign lead_amp = (lead_sum < 0) ? '0 : AMP_W'(lead_sum);
+
   always_ff @(posedge clk) begin
     if (valid_q[DECAY_AGE+2]) begin
       for (int slot = 0; slot < BEAT_SAMPLES; slot++) begin
         resid_decay_q[slot] <= TABLE_W'(signed'(DECAY_MOVE_W'(decay_s2[slot]))
                                         + (signed'(move_s2[slot]) >>> FRAC_W));
-        resid_amp_q[slot] <= after_blank_s2[slot] ? ref_amp_q : amp_q;
+        resid_amp_q[slot] <= (after_blank_s2[slot] && regs_line_mode.ref_level) ? ref_amp_q
+                                                                                : lead_amp;
       end
     end
   end

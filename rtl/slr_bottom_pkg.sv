@@ -22,10 +22,17 @@ package slr_bottom_pkg;
   // verilog_format: on
 
   // The start bin lies at most this many bins before the bin whose pulse
-  // decides it: a window of 32 bins, then the NIR wait or the offset shift.
+  // decides it: a window of 32 bins, then the NIR wait and the lead, or the
+  // offset shift, which holds the lead.
   localparam int unsigned START_REACH_BINS = SURF_WINDOW_MAX - 1 +
-      ((NIR_WAIT_BINS > START_SHIFT_MAX) ? NIR_WAIT_BINS : START_SHIFT_MAX);
+      ((NIR_WAIT_BINS + LEAD_MAX > START_SHIFT_MAX) ? NIR_WAIT_BINS + LEAD_MAX : START_SHIFT_MAX);
   localparam int unsigned START_REACH_BEATS = (START_REACH_BINS + BEAT_SAMPLES - 1) / BEAT_SAMPLES;
+
+  // A lane's phase is formed at its own pulse, so the NIR wait does not
+  // delay it
+  localparam int unsigned PHASE_REACH_BINS = SURF_WINDOW_MAX - 1 +
+      ((LEAD_MAX > START_SHIFT_MAX) ? LEAD_MAX : START_SHIFT_MAX);
+  localparam int unsigned PHASE_REACH_BEATS = (PHASE_REACH_BINS + BEAT_SAMPLES - 1) / BEAT_SAMPLES;
 
   // --------------------------------------------------------------------------
   // Threshold
@@ -72,7 +79,7 @@ package slr_bottom_pkg;
   localparam int unsigned EVENT_AGE     = SURF_START_LATENCY;
   localparam int unsigned START_AGE     = SURF_START_LATENCY + START_EVENT_LATENCY
                                           + START_REACH_BEATS;
-  localparam int unsigned PHASE_AGE     = SURF_START_LATENCY + START_REACH_BEATS + PHASE_LATENCY;
+  localparam int unsigned PHASE_AGE     = SURF_START_LATENCY + PHASE_REACH_BEATS + PHASE_LATENCY;
   localparam int unsigned DECAY_STAGES  = 3;
   localparam int unsigned PHASE_READ_STAGE = 2;
   localparam int unsigned STREAM_AGE    = (START_AGE + TABLE_LATENCY + PHASE_READ_STAGE
@@ -123,6 +130,7 @@ package slr_bottom_pkg;
   localparam int unsigned RESID_W         = SCALED_W + 2;
   localparam int unsigned REGION_W        = $clog2(GATE_SAMPLES + 2 ** BLANK_W);
   localparam int unsigned SHIFT_BINS_W    = $clog2(START_SHIFT_MAX) + 2;
+  localparam int unsigned ORIGIN_SHIFT_W  = SHIFT_BINS_W + 1;
   localparam int unsigned MERGED_W        = BLANK_W;
   localparam int unsigned SHALLOW_W       = 8;
   localparam int unsigned COUNT_BEAT_W    = SLOT_W + 1;
@@ -149,6 +157,8 @@ package slr_bottom_pkg;
   localparam int unsigned PHASE_SUM_W     = POS_W + 2;
   localparam int unsigned DECAY_DIFF_W    = TABLE_W + 1;
   localparam int unsigned DECAY_MOVE_W    = DECAY_DIFF_W + FRAC_W + 1;
+  localparam int unsigned AMP_DIFF_W      = FILT_W + 1;
+  localparam int unsigned AMP_MOVE_W      = AMP_DIFF_W + FRAC_W + 1;
   // verilog_format: on
 
   // --------------------------------------------------------------------------

@@ -10,6 +10,8 @@ module slr_bottom_start
     input  logic                                            rst_n,
     input  logic                                            line_start_gate,
     input  logic signed [   SHIFT_BINS_W-1:0]               regs_start_shift,
+    input  logic signed [ ORIGIN_SHIFT_W-1:0]               regs_start_origin_shift,
+    input  logic        [         LEAD_W-1:0]               regs_start_lead,
     input  logic        [        BLANK_W-1:0]               regs_start_blank,
     input  logic        [      NUM_LANES-1:0][OFFSET_W-1:0] regs_start_offset,
     input  logic        [  TAIL_WEIGHT_W-1:0]               regs_start_tail_weight,
@@ -32,6 +34,7 @@ module slr_bottom_start
   localparam logic [LIMIT_W-1:0] LIMIT_LAST = LIMIT_W'(GATE_SAMPLES - 1);
   localparam logic [GATE_BEAT_W-1:0] LAST_BEAT = GATE_BEAT_W'(GATE_BEATS - 1);
   localparam logic signed [START_SUM_W-1:0] SUM_LAST = START_SUM_W'(GATE_SAMPLES - 1);
+  localparam int unsigned ORIGIN_W = GATE_BIN_W + 1;
   localparam int unsigned AGE_W = GATE_CYCLE_W + 1;
   localparam int unsigned TAIL_BIN_W = GATE_BIN_W + 1;
   localparam logic [TAIL_BIN_W-1:0] TAIL_BIN_LAST = TAIL_BIN_W'(GATE_SAMPLES - 1);
@@ -59,7 +62,7 @@ module slr_bottom_start
     logic signed [FILT_W-1:0] right;
     logic signed [FILT_W-1:0] tail;
     logic [GATE_BIN_W-1:0]    bin;
-    logic [GATE_BIN_W-1:0]    start;
+    logic [ORIGIN_W-1:0]      origin;
   } fit_samples_t;
 
   typedef struct packed {
@@ -99,14 +102,17 @@ module slr_bottom_start
   logic                                            green_seen;
   logic          [ GATE_BIN_W-1:0]                 green_bin;
   logic          [ GATE_BIN_W-1:0]                 green_decision;
+  logic          [ GATE_BIN_W-1:0]                 green_start;
   logic          [    LIMIT_W-1:0]                 green_wait_end;
   logic          [GATE_BEAT_W-1:0]                 green_limit_beat;
   logic signed   [START_SUM_W-1:0]                 nir_sum;
   logic          [ GATE_BIN_W-1:0]                 nir_start;
+  logic          [   ORIGIN_W-1:0]                 nir_origin_sum;
+  logic          [   ORIGIN_W-1:0]                 nir_origin;
   logic                                            take_nir;
   logic                                            take_green;
 
-  logic          [  NUM_LANES-1:0][GATE_BIN_W-1:0] lane_start;
+  logic          [  NUM_LANES-1:0][  ORIGIN_W-1:0] lane_origin;
   logic          [  NUM_LANES-1:0]                 fit_valid_s1;
   logic          [  NUM_LANES-1:0]                 fit_valid_s2;
   logic          [  NUM_LANES-1:0]                 fit_valid_s3;
@@ -140,6 +146,8 @@ module slr_bottom_start
     green_seen = green_seen_q || pulse[LANE_GREEN];
     green_bin = pulse[LANE_GREEN] ? pulse_bin[LANE_GREEN] : green_bin_q;
     green_decision = pulse[LANE_GREEN] ? pulse_decision[LANE_GREEN] : green_decision_q;
+    green_start = (green_bin > GATE_BIN_W'(regs_start_lead))
+                  ? green_bin - GATE_BIN_W'(regs_start_lead) : '0;
 
     // NIR decisions up to 16 bins after the green one still take the NIR
     // lane, so the green start waits until those pulses are in.
@@ -152,14 +160,20 @@ module slr_bottom_start
     take_green = !take_nir && green_seen && line_start_event_valid
                  && line_start_event_beat >= green_limit_beat;
 
-    // NIR surface moved into the green lane
+    // NIR surface moved into the green lane, and the phase origin k bins
+    // after it from a second sum, so that no add follows the clamp. The
+    // origin sum is used only inside the gate, where it needs no sign.
     nir_sum = signed'(START_SUM_W'(pulse_bin[LANE_NIR])) + START_SUM_W'(regs_start_shift);
+    nir_origin_sum = ORIGIN_W'(pulse_bin[LANE_NIR]) + ORIGIN_W'(regs_start_origin_shift);
     if (nir_sum < 0) begin
-      nir_start = '0;
+      nir_start  = '0;
+      nir_origin = ORIGIN_W'(regs_start_lead);
     end else if (nir_sum > SUM_LAST) begin
-      nir_start = GATE_BIN_W'(SUM_LAST);
+      nir_start  = GATE_BIN_W'(SUM_LAST);
+      nir_origin = ORIGIN_W'(SUM_LAST) + ORIGIN_W'(regs_start_lead);
     end else begin
-      nir_start = GATE_BIN_W'(nir_sum);
+      nir_start  = GATE_BIN_W'(nir_sum);
+      nir_origin = nir_origin_sum;
     end
   end
 
@@ -189,7 +203,7 @@ module slr_bottom_start
       bin_q  <= nir_start;
     end else if (!found_q && take_green) begin
       lane_q <= LANE_IDX_W'(LANE_GREEN);
-      bin_q  <= green_bin;
+      bin_q  <= green_start;
     end
   end
 
@@ -222,8 +236,10 @@ module slr_bottom_start
     return value;
   endfunction
 
-  assign lane_start[LANE_GREEN] = pulse_bin[LANE_GREEN];
-  assign lane_start[LANE_NIR]   = nir_start;
+  // Phase origin s + k, max(k, m) for a green start
+  assign lane_origin[LANE_GREEN] = (pulse_bin[LANE_GREEN] < GATE_BIN_W'(regs_start_lead))
+                                   ? ORIGIN_W'(regs_start_lead) : ORIGIN_W'(pulse_bin[LANE_GREEN]);
+  assign lane_origin[LANE_NIR] = nir_origin;
 
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -243,8 +259,8 @@ module slr_bottom_start
         fit_samples_next[lane].tail =
             line_sample(line_start_sample, line_start_cycle, lane, tail_bin);
       end
-      fit_samples_next[lane].bin   = pulse_bin[lane];
-      fit_samples_next[lane].start = lane_start[lane];
+      fit_samples_next[lane].bin    = pulse_bin[lane];
+      fit_samples_next[lane].origin = lane_origin[lane];
     end
   end
 
@@ -288,7 +304,7 @@ module slr_bottom_start
                                       - SURF_DIVISOR_W'(fit_samples_s1[lane].right);
       fit_terms_next[lane].base = signed'(PHASE_SUM_W'({fit_samples_s1[lane].bin, FRAC_W'(0)}))
                                   + PHASE_SUM_W'(signed'(regs_start_offset[lane]));
-      fit_terms_next[lane].origin = signed'(PHASE_SUM_W'({fit_samples_s1[lane].start, FRAC_W'(0)}))
+      fit_terms_next[lane].origin = signed'(PHASE_SUM_W'({fit_samples_s1[lane].origin, FRAC_W'(0)}))
                                     + PHASE_SUM_W'(signed'(regs_start_offset[LANE_GREEN]));
     end
   end
@@ -377,7 +393,7 @@ module slr_bottom_start
   // Phase
   // --------------------------------------------------------------------------
 
-  // p = clamp(pos - 256 s - LANE_OFFSET_green, -255, 255), where pos is the
+  // p = clamp(pos - 256 (s + k) - LANE_OFFSET_green, -255, 255), where pos is the
   // lane's position clamped to its range. The sums and their range tests take
   // one stage and the choice and clamp the next, so each stage holds one adder.
   always_comb begin

@@ -67,6 +67,8 @@ package slr_pkg;
   localparam int unsigned WINDOW_W         = 6;
   localparam int unsigned TAIL_WEIGHT_W    = 8;
   localparam int unsigned TAIL_DISTANCE_W  = 5;
+  localparam int unsigned LEAD_W           = 2;
+  localparam int unsigned LEAD_MAX         = 3;
   localparam int unsigned BIN_W            = 12;
   localparam int unsigned FRAC_W           = 8;
   localparam int unsigned POS_W            = BIN_W + FRAC_W;
@@ -141,8 +143,9 @@ package slr_pkg;
 
   // Use of the decay table, DECAY_MODE
   typedef struct packed {
-    logic phase;
-    logic ref_level;
+    logic [LEAD_W-1:0] lead;
+    logic              phase;
+    logic              ref_level;
   } decay_mode_t;
 
   // Processing settings, read from the active copy

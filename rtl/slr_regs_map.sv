@@ -120,6 +120,7 @@ module slr_regs_map
   // DECAY_MODE bits
   localparam int unsigned DECAY_MODE_REF = 0;
   localparam int unsigned DECAY_MODE_PHASE = 1;
+  localparam int unsigned DECAY_MODE_LEAD = 8;
 
   typedef enum logic [5:0] {
     REG_NONE,
@@ -557,6 +558,9 @@ module slr_regs_map
             sw_proc_q.decay_mode.phase <=
                 sw_proc_q.decay_mode.phase & write_keep[DECAY_MODE_PHASE] |
                 write_bits[DECAY_MODE_PHASE];
+            sw_proc_q.decay_mode.lead <=
+                sw_proc_q.decay_mode.lead & write_keep[DECAY_MODE_LEAD+:LEAD_W] |
+                write_bits[DECAY_MODE_LEAD+:LEAD_W];
           end
           REG_COEF_GREEN: begin
             for (int tap = 0; tap < TAPS; tap++) begin
@@ -709,8 +713,9 @@ module slr_regs_map
         map_axil_read_data[16+:TAIL_DISTANCE_W] = sw_proc_q.tail_distance;
       end
       REG_DECAY_MODE: begin
-        map_axil_read_data[DECAY_MODE_REF]   = sw_proc_q.decay_mode.ref_level;
+        map_axil_read_data[DECAY_MODE_REF] = sw_proc_q.decay_mode.ref_level;
         map_axil_read_data[DECAY_MODE_PHASE] = sw_proc_q.decay_mode.phase;
+        map_axil_read_data[DECAY_MODE_LEAD+:LEAD_W] = sw_proc_q.decay_mode.lead;
       end
       REG_COEF_GREEN:    map_axil_read_data[COEF_W-1:0] = coef_read[LANE_GREEN];
       REG_COEF_NIR:      map_axil_read_data[COEF_W-1:0] = coef_read[LANE_NIR];

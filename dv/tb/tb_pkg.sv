@@ -198,7 +198,7 @@ package tb_pkg;
     table_out.push_back(make_register(REG_DECAY_STEP, "DECAY_STEP", 32'h3, 32'd0));
     table_out.push_back(make_register(REG_GROUP_INDEX, "GROUP_INDEX", 32'hFF_FFFF, 32'd5_620_367));
     table_out.push_back(make_register(REG_GREEN_TAIL, "GREEN_TAIL", 32'h1F_00FF, 32'h8_0050));
-    table_out.push_back(make_register(REG_DECAY_MODE, "DECAY_MODE", 32'h3, 32'd0));
+    table_out.push_back(make_register(REG_DECAY_MODE, "DECAY_MODE", 32'h303, 32'd0));
     for (int t = 0; t < TAPS; t++) begin
       table_out.push_back(make_register(REG_COEF_GREEN + 13'(4 * t),
                                         $sformatf("COEF_GREEN[%0d]", t), 32'hFFF, 32'd0));

@@ -35,6 +35,12 @@ module slr_bottom_chk
     input phase_t                            start_phase,
     input phase_t         [   NUM_LANES-1:0] lane_phase,
     input logic           [    OFFSET_W-1:0] green_offset,
+    input logic           [    OFFSET_W-1:0] nir_offset,
+    input logic           [      LEAD_W-1:0] lead,
+    input logic                              line_amp_take,
+    input logic                              line_amp_lead,
+    input logic signed    [      FILT_W-1:0] line_start_sample,
+    input logic           [       AMP_W-1:0] line_lead_amp,
     input logic                              line_phase_valid,
     input logic                              line_phase_mode,
     input logic                              line_ref_take,
@@ -72,6 +78,10 @@ module slr_bottom_chk
   logic                           shift_ok;
   int                             start_low;
   int                             start_high;
+  int                             nir_shift;
+  int                             nir_start;
+  int                             green_start;
+  logic                           amp_check_q;
 
   assign beat_index = mfilt_bottom_beat.first ? '0 : beat_count_q;
 
@@ -208,12 +218,21 @@ module slr_bottom_chk
                || int'(seen_decision_q[LANE_NIR]) <= int'(seen_decision_q[LANE_GREEN]) + 16);
     start_low = int'(seen_bin_q[LANE_NIR]) - int'(START_SHIFT_MAX);
     start_high = int'(seen_bin_q[LANE_NIR]) + int'(START_SHIFT_MAX);
+    nir_shift = ((int'(signed'(nir_offset)) - int'(signed'(green_offset)) + 128) >>> 8) - int'(lead);
+    if (nir_shift > int'(START_SHIFT_MAX)) nir_shift = int'(START_SHIFT_MAX);
+    if (nir_shift < -int'(START_SHIFT_MAX)) nir_shift = -int'(START_SHIFT_MAX);
+    nir_start = int'(seen_bin_q[LANE_NIR]) + nir_shift;
+    if (nir_start < 0) nir_start = 0;
+    if (nir_start > GATE_SAMPLES - 1) nir_start = GATE_SAMPLES - 1;
+    green_start = int'(seen_bin_q[LANE_GREEN]) - int'(lead);
+    if (green_start < 0) green_start = 0;
     shift_ok = int'(start_bin) >= ((start_low < 0) ? 0 : start_low)
-               && int'(start_bin) <= ((start_high > GATE_SAMPLES - 1) ? GATE_SAMPLES - 1 : start_high);
+               && int'(start_bin) <= ((start_high > GATE_SAMPLES - 1) ? GATE_SAMPLES - 1 : start_high)
+               && int'(start_bin) == nir_start;
     stream_tap_beat = int'(gate_cycle_q) - int'(STREAM_AGE);
     phase_tap_beat = int'(gate_cycle_q) - int'(DECAY_AGE + PHASE_READ_STAGE);
-    surface_phase = int'(surf_bottom_result.lane[start_lane].pos) - 256 * int'(start_bin)
-                    - int'(signed'(green_offset));
+    surface_phase = int'(surf_bottom_result.lane[start_lane].pos)
+                    - 256 * (int'(start_bin) + int'(lead)) - int'(signed'(green_offset));
     if (surface_phase > int'(PHASE_LIMIT)) surface_phase = int'(PHASE_LIMIT);
     if (surface_phase < -int'(PHASE_LIMIT)) surface_phase = -int'(PHASE_LIMIT);
     surface_phase_code.negative  = surface_phase < 0;
@@ -231,7 +250,7 @@ module slr_bottom_chk
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       start_found
   ) && start_lane == LANE_IDX_W'(LANE_GREEN) |-> seen_q[LANE_GREEN] && !nir_wins &&
-      start_bin == GATE_BIN_W'(seen_bin_q[LANE_GREEN]))
+      int'(start_bin) == green_start)
   else $error("slr_bottom: green start at bin %0d breaks the start rule", start_bin);
 
   a_green_not_early :
@@ -305,6 +324,21 @@ module slr_bottom_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       start_phase_ready && start_phase.magnitude == '0 |-> !start_phase.negative)
   else $error("slr_bottom: phase 0 marked negative");
+
+  // Without the lead or the phase mode, A is the start bin's level
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      amp_check_q <= 1'b0;
+    end else begin
+      amp_check_q <= line_amp_take;
+    end
+  end
+
+  a_amp_plain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      amp_check_q && !line_amp_lead |->
+      line_lead_amp == ((line_start_sample < 0) ? '0 : AMP_W'(line_start_sample)))
+  else $error("slr_bottom: start amplitude %0d moved without the lead", line_lead_amp);
 
   a_ref_after_start :
   assert property (@(posedge clk) disable iff (!rst_n) line_ref_take |-> start_found)
@@ -432,6 +466,19 @@ module slr_bottom_chk
   c_ref_take :
   cover property (@(posedge clk) disable iff (!rst_n) line_ref_take);
 
+  c_lead_toward_next :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      line_amp_take && line_amp_lead && !start_phase.negative && start_phase.magnitude != '0);
+
+  c_lead_toward_previous :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      line_amp_take && line_amp_lead && start_phase.negative);
+
+  c_lead_green_start :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(
+      start_found
+  ) && start_lane == LANE_IDX_W'(LANE_GREEN) && lead == LEAD_W'(LEAD_MAX));
+
 endmodule
 
 bind slr_bottom slr_bottom_chk u_slr_bottom_chk (
@@ -446,7 +493,13 @@ bind slr_bottom slr_bottom_chk u_slr_bottom_chk (
     .line_phase_mode(settings_q.mode.phase),
     .line_ref_take(u_line.ref_take),
     .lane_phase(u_start.phase_q),
-    .green_offset(settings_q.lane_offset[slr_pkg::LANE_GREEN])
+    .green_offset(settings_q.lane_offset[slr_pkg::LANE_GREEN]),
+    .nir_offset(settings_q.lane_offset[slr_pkg::LANE_NIR]),
+    .lead(settings_q.mode.lead),
+    .line_amp_take(u_line.amp_move_take),
+    .line_amp_lead(u_line.amp_lead),
+    .line_start_sample(u_line.start_sample_q),
+    .line_lead_amp(u_line.lead_amp)
 );
 
 /* verilator lint_on SYNCASYNCNET */
