@@ -124,6 +124,8 @@ module tb_bottom;
   // Model outputs kept for the statistics
   int           model_candidates;
   int           model_start_lane;
+  int           model_start;
+  int           model_lead;
   int           model_merged;
   int           model_peak;
   longint       model_phase;
@@ -132,10 +134,15 @@ module tb_bottom;
   longint       model_resid_min;
   bit           model_scaled_over;
   bit           model_fit_wide;
+  // Neighbour the start amplitude reads: 1 after s, -1 before, 0 none, 2
+  // and -2 beyond the gate's last and first bins
+  int           model_neighbour;
+  bit           model_lead_cut;
 
   int           errors;
   int           gates_run;
   int           results_checked;
+  int           amps_checked;
   int           stat_found;
   int           stat_no_bottom;
   int           stat_no_start;
@@ -171,6 +178,16 @@ module tb_bottom;
   int           stat_scaled_over;
   int           stat_resid_wide;
   int           stat_fit_wide;
+  int           stat_lead           [        4];
+  int           stat_lead_next;
+  int           stat_lead_previous;
+  int           stat_lead_flat;
+  int           stat_lead_gate_low;
+  int           stat_lead_gate_high;
+  int           stat_lead_moved;
+  int           stat_lead_held;
+  int           stat_lead_green_low;
+  int           stat_lead_negative;
 
   // --------------------------------------------------------------------------
   // Arithmetic helpers
@@ -288,6 +305,8 @@ module tb_bottom;
     bottom_result_t result;
     int             start;
     int             shift;
+    int             lead;
+    longint         neighbour;
     longint         amp;
     longint         amp_ref;
     int             ref_bin;
@@ -325,40 +344,38 @@ module tb_bottom;
     model_resid_min = 0;
     model_scaled_over = 1'b0;
     model_fit_wide = 1'b0;
+    model_lead_cut = 1'b0;
+    model_neighbour = 0;
 
-    // Start rule
+    // Start rule, k bins ahead of the surface
+    lead = int'(gate_set.decay_mode.lead);
+    model_lead = lead;
     if (gate_has[LANE_NIR] && (!gate_has[LANE_GREEN]
         || gate_decision[LANE_NIR] <= gate_decision[LANE_GREEN] + NIR_WAIT)) begin
-      shift = (offset_value(gate_set.lane_offset[LANE_NIR]) -
-               offset_value(gate_set.lane_offset[LANE_GREEN]) + 128) >>> 8;
+      shift = ((offset_value(gate_set.lane_offset[LANE_NIR]) -
+                offset_value(gate_set.lane_offset[LANE_GREEN]) + 128) >>> 8) - lead;
+      if (shift < -SHIFT_LIMIT && shift + lead >= -SHIFT_LIMIT) model_lead_cut = 1'b1;
       shift = clamp_int(shift, -SHIFT_LIMIT, SHIFT_LIMIT);
       start = clamp_int(gate_bin[LANE_NIR] + shift, 0, S - 1);
       model_start_lane = LANE_NIR;
     end else if (gate_has[LANE_GREEN]) begin
-      start = gate_bin[LANE_GREEN];
+      start = (gate_bin[LANE_GREEN] - lead < 0) ? 0 : gate_bin[LANE_GREEN] - lead;
       model_start_lane = LANE_GREEN;
     end else begin
       model_start_lane = -1;
       return result;
     end
+    model_start = start;
     result.start_edge = model_start_lane == LANE_GREEN && gate_has[LANE_NIR]
                         && gate_edge[LANE_GREEN];
 
-    // Start and reference amplitudes
-    amp = (gate_y[start] < 0) ? 0 : longint'(gate_y[start]);
-    amp_ref = amp;
-    if (gate_set.decay_mode.ref_level) begin
-      ref_bin = start + int'(gate_set.bot_blank);
-      amp_ref = (ref_bin > S - 1) ? 0 : (gate_y[ref_bin] < 0) ? 0 : longint'(gate_y[ref_bin]);
-    end
-    model_amp = amp;
-    model_ref_amp = amp_ref;
-
-    // Phase of the start, in 1/256 bin from bin s to the start lane's surface
+    // Phase of the start, in 1/256 bin from bin s + k to the start lane's
+    // surface
     phase = 0;
     if (gate_set.decay_mode.phase) begin
       phase = clamp_long(
-          longint'(gate_pos[model_start_lane]) - 256 * longint'(start) - longint'(offset_value(
+          longint'(gate_pos[model_start_lane]) - 256 * longint'(start + lead)
+          - longint'(offset_value(
               gate_set.lane_offset[LANE_GREEN]
           )),
           -255,
@@ -366,6 +383,33 @@ module tb_bottom;
       );
     end
     model_phase = phase;
+
+    // Start amplitude, read between s and its neighbour on the surface's side
+    // when the start leads the surface and the phase mode is on
+    amp = longint'(gate_y[start]);
+    if (lead > 0 && gate_set.decay_mode.phase) begin
+      neighbour = amp;
+      if (phase > 0 && start < S - 1) begin
+        neighbour = longint'(gate_y[start+1]);
+        model_neighbour = 1;
+      end else if (phase < 0 && start > 0) begin
+        neighbour = longint'(gate_y[start-1]);
+        model_neighbour = -1;
+      end else if (phase != 0) begin
+        model_neighbour = (phase < 0) ? -2 : 2;
+      end
+      amp = amp + ((((phase < 0) ? -phase : phase) * (neighbour - amp)) >>> 8);
+    end
+    amp = (amp < 0) ? 0 : amp;
+
+    // Reference amplitude
+    amp_ref = amp;
+    if (gate_set.decay_mode.ref_level) begin
+      ref_bin = start + int'(gate_set.bot_blank);
+      amp_ref = (ref_bin > S - 1) ? 0 : (gate_y[ref_bin] < 0) ? 0 : longint'(gate_y[ref_bin]);
+    end
+    model_amp = amp;
+    model_ref_amp = amp_ref;
 
     // Residual and threshold
     for (int bin = start; bin < S; bin++) begin
@@ -825,6 +869,24 @@ module tb_bottom;
         && model_ref_amp == 0 && model_amp != 0) begin
       stat_ref_outside++;
     end
+    if (model_start_lane >= 0) begin
+      stat_lead[model_lead]++;
+      if (model_lead_cut) stat_lead_held++;
+      if (model_start_lane == LANE_GREEN && gate_bin[LANE_GREEN] < model_lead) begin
+        stat_lead_green_low++;
+      end
+      if (model_lead > 0 && gate_set.decay_mode.phase) begin
+        if (model_neighbour == 1) stat_lead_next++;
+        if (model_neighbour == -1) stat_lead_previous++;
+        if (model_neighbour == 2) stat_lead_gate_high++;
+        if (model_neighbour == -2) stat_lead_gate_low++;
+        if (model_phase == 0) stat_lead_flat++;
+        if (model_amp != ((gate_y[model_start] < 0) ? 0 : longint'(gate_y[model_start]))) begin
+          stat_lead_moved++;
+        end
+        if (gate_y[model_start] < 0 && model_amp > 0) stat_lead_negative++;
+      end
+    end
     count_mode_effect(expected);
     gates_run++;
     stat_step[gate_set.decay_step]++;
@@ -896,6 +958,20 @@ module tb_bottom;
 
       // The outputs seen now belong to the cycle after the one just driven
       @(negedge clk);
+
+      // The start amplitude reaches the results only through the residuals,
+      // and not at all when s is the gate's last bin, so the start bin's
+      // amplitude at the residual unit is compared with the model's A
+      if (!was_reset && model_start_lane >= 0 && u_dut.line_resid_valid
+          && int'(u_dut.line_resid_beat) == model_start / BEAT_SAMPLES) begin
+        amps_checked++;
+        if (longint'(u_dut.line_resid_amp[model_start%BEAT_SAMPLES]) != model_amp) begin
+          errors++;
+          $error("tb_bottom: gate %0d start amplitude %0d, expected %0d (s %0d, k %0d, p %0d)",
+                 gates_run, u_dut.line_resid_amp[model_start%BEAT_SAMPLES], model_amp, model_start,
+                 model_lead, model_phase);
+        end
+      end
       if (step + 1 == due && !was_reset) begin
         if (bottom_regs_valid !== 1'b1) begin
           errors++;
@@ -1079,6 +1155,7 @@ module tb_bottom;
       gate_set.lane_offset[LANE_GREEN] = OFFSET_W'(rand_range(-200, 200));
       gate_set.lane_offset[LANE_NIR] =
           OFFSET_W'(offset_value(gate_set.lane_offset[LANE_GREEN]) + offsets[index]);
+      gate_set.decay_mode.lead = LEAD_W'($urandom_range(0, LEAD_MAX));
       set_surface(LANE_NIR, surface, surface + rand_range(0, 31));
       if (index % 2 == 1) begin
         set_surface(LANE_GREEN, surface + rand_range(0, 40), surface + rand_range(40, 60));
@@ -1098,6 +1175,7 @@ module tb_bottom;
       flat_threshold(150);
       gate_set.bot_blank = BLANK_W'(rand_range(0, 10));
       green_decision = rand_range(40, S - 40);
+      gate_set.decay_mode.lead = LEAD_W'($urandom_range(0, LEAD_MAX));
       set_surface(LANE_GREEN, green_decision - rand_range(0, 31), green_decision);
       case (round % 4)
         0: ;
@@ -1127,10 +1205,13 @@ module tb_bottom;
         gate_set.lane_offset[LANE_GREEN] = '0;
         gate_set.lane_offset[LANE_NIR]   = OFFSET_W'(-16 * 256);
         set_surface(LANE_NIR, decision - 31, decision);
+        gate_set.decay_mode.lead = LEAD_W'($urandom_range(0, LEAD_MAX));
       end else begin
-        // Green start, waiting 16 bins for the NIR lane
+        // Green start, waiting 16 bins for the NIR lane, and the longest lead
         set_surface(LANE_GREEN, decision - 31, decision);
+        gate_set.decay_mode.lead = LEAD_W'(LEAD_MAX);
       end
+      gate_set.decay_mode.phase = round % 4 < 2;
       add_pulse(decision - 31, 3000, 1.0);
       add_pulse(decision - 20, 700, 1.0);
       run_gate();
@@ -1486,6 +1567,7 @@ module tb_bottom;
       gate_set.shallow_limit = 8'(rand_range(0, 4));
       gate_set.lane_offset[LANE_GREEN] = '0;
       gate_set.lane_offset[LANE_NIR] = OFFSET_W'(-256 * SHIFT_LIMIT - rand_range(128, 400));
+      gate_set.decay_mode.lead = LEAD_W'(round);
       flat_threshold(rand_range(50, 400));
       decision = BEAT_SAMPLES * rand_range(20, BEATS - 40);
       bin = decision - WINDOW_SPAN;
@@ -1496,6 +1578,101 @@ module tb_bottom;
       for (int index = 0; index < 4; index++) begin
         add_pulse(bin + rand_range(0, 60), rand_range(2000, 40000), 1.5);
       end
+      run_gate();
+    end
+  endtask
+
+  // Start amplitudes read between s and the bin on the surface's side, with
+  // both signs of the phase, phase 0, a start sample below 0 and neighbours
+  // beyond the gate at both ends. The blanking and the bins past it sit at
+  // the table's decay of the model's amplitudes, so the merged width and the
+  // bottom's amplitude follow A.
+  task automatic test_lead_amplitude();
+    load_table(TABLE_RANDOM, 1);
+    for (int round = 0; round < 60; round++) begin
+      int  kind;
+      int  lane;
+      int  surface;
+      int  blank;
+      int  level;
+      int  amp;
+      int  first_fill;
+      real center;
+      new_gate();
+      kind = round % 6;
+      lane = (kind >= 4) ? LANE_NIR : LANE_GREEN;
+      gate_set.decay_mode.phase = 1'b1;
+      gate_set.decay_mode.ref_level = (round / 6) % 2 == 1;
+      gate_set.decay_mode.lead = LEAD_W'(1 + (round / 12) % LEAD_MAX);
+      gate_set.tail_weight = '0;
+      gate_set.lane_offset[LANE_GREEN] = '0;
+      gate_set.lane_offset[LANE_NIR] = '0;
+      level = rand_range(50, 400);
+      flat_threshold(level);
+      blank = rand_range(2, 20);
+      gate_set.bot_blank = BLANK_W'(blank);
+      amp = rand_range(20000, 300000);
+      case (kind)
+        // Surface after its bin, and before it
+        0: begin
+          surface = rand_range(10, S - 100);
+          center  = real'(surface) + real'(rand_range(5, 45)) / 100.0;
+        end
+        1: begin
+          surface = rand_range(10, S - 100);
+          center  = real'(surface) - real'(rand_range(5, 45)) / 100.0;
+        end
+        // Phase 0 from equal neighbours of the surface bin
+        2: begin
+          surface = rand_range(10, S - 100);
+          center  = real'(surface);
+        end
+        // Green surface within k bins of the gate start, s = 0 and p < 0
+        3: begin
+          surface = rand_range(0, int'(gate_set.decay_mode.lead));
+          center  = real'(surface) - 0.3;
+        end
+        // NIR start moved past the gate end, s = S - 1 and p > 0
+        4: begin
+          gate_set.lane_offset[LANE_NIR] = OFFSET_W'(8 * 256);
+          surface = S - rand_range(2, 4);
+          center = real'(surface) + real'(rand_range(-30, 30)) / 100.0;
+        end
+        default: begin
+          surface = rand_range(10, S - 100);
+          center  = real'(surface) + real'(rand_range(-90, 90)) / 100.0;
+        end
+      endcase
+      set_surface(lane, surface, surface + rand_range(0, 31));
+      add_lane_pulse(LANE_GREEN, center, amp, 1.2);
+      if (lane == LANE_NIR) add_lane_pulse(LANE_NIR, center, amp, 1.2);
+      if (kind == 2 && surface > 0) gate_y[surface+1] = gate_y[surface-1];
+      gate_pos[lane] = int'(lane_pos(lane));
+      void'(model_gate());
+      if (round % 7 == 3) begin
+        gate_y[model_start] = rand_range(-amp / 8, -1);
+        gate_pos[lane] = int'(lane_pos(lane));
+        void'(model_gate());
+      end
+
+      // Bins past the fit and past both neighbours of s
+      first_fill = ((model_start > surface) ? model_start : surface) + 2;
+      for (int bin = first_fill; bin < S; bin++) begin
+        int offset;
+        offset = bin - model_start;
+        if (offset <= blank) begin
+          gate_y[bin] = int'(decay_scaled(model_amp, moved_decay(offset, model_phase))) +
+              rand_range(0, 2 * level);
+        end else begin
+          gate_y[bin] = int'(decay_scaled(model_ref_amp, decay_at(offset, int'(gate_set.decay_step))
+                             )) + rand_range(-level, level / 2);
+        end
+      end
+      for (int bin = model_start + blank + 4; bin < S; bin += rand_range(12, 60)) begin
+        fill(bin, rand_range(1, 3), gate_y[bin] + rand_range(2 * level, 30 * level));
+      end
+      void'(model_gate());
+      gate_set.shallow_limit = 8'((model_merged > 0) ? model_merged - round % 2 : 0);
       run_gate();
     end
   endtask
@@ -1578,6 +1755,7 @@ module tb_bottom;
                 0, 20)) / 10.0);
     end
     gate_set.decay_mode = decay_mode_t'($urandom_range(0, 3));
+    gate_set.decay_mode.lead = LEAD_W'($urandom_range(0, LEAD_MAX));
     choice = $urandom_range(0, 5);
     if (choice != 0) begin
       int decision;
@@ -1636,6 +1814,7 @@ module tb_bottom;
     test_phase_edges();
     test_phase_timing();
     test_full_scale_decay();
+    test_lead_amplitude();
 
     for (int index = 0; index < random_gates; index++) begin
       if (index % 15 == 0) begin
@@ -1679,6 +1858,15 @@ module tb_bottom;
     $display("tb_bottom: NIR fractions at their limit %0d", stat_nir_limit);
     $display("tb_bottom: decay above A %0d, residual below -2^%0d %0d, fitted against one %0d",
              stat_scaled_over, FILT_W, stat_resid_wide, stat_fit_wide);
+    $display("tb_bottom: lead 0 %0d, 1 %0d, 2 %0d, 3 %0d, cut by the NIR hold %0d, %s %0d",
+             stat_lead[0], stat_lead[1], stat_lead[2], stat_lead[3], stat_lead_held,
+             "green start at bin 0", stat_lead_green_low);
+    $display("tb_bottom: lead amplitude toward s + 1 %0d, s - 1 %0d, p = 0 %0d, %s %0d %0d",
+             stat_lead_next, stat_lead_previous, stat_lead_flat,
+             "neighbour before and after the gate", stat_lead_gate_low, stat_lead_gate_high);
+    $display(
+        "tb_bottom: lead amplitude moved %0d, above 0 from y(s) < 0 %0d, %0d amplitudes checked",
+        stat_lead_moved, stat_lead_negative, amps_checked);
     if (stat_found == 0 || stat_no_bottom == 0 || stat_no_start == 0 || stat_nir == 0
         || stat_green == 0 || stat_start_edge == 0 || stat_shallow == 0 || stat_overflow == 0 || stat_edge == 0
         || stat_resets == 0 || stat_step[0] == 0 || stat_step[1] == 0 || stat_step[2] == 0
@@ -1689,7 +1877,11 @@ module tb_bottom;
         || stat_mode[3] == 0 || stat_phase_pos == 0 || stat_phase_neg == 0 || stat_phase_zero == 0
         || stat_phase_changes == 0 || stat_ref_changes == 0 || stat_ref_outside == 0
         || stat_blank_end == 0 || stat_scaled_over == 0 || stat_resid_wide == 0
-        || stat_fit_wide == 0
+        || stat_fit_wide == 0 || stat_lead[0] == 0 || stat_lead[1] == 0 || stat_lead[2] == 0
+        || stat_lead[3] == 0 || stat_lead_held == 0 || stat_lead_green_low == 0
+        || stat_lead_next == 0 || stat_lead_previous == 0 || stat_lead_flat == 0
+        || stat_lead_gate_low == 0 || stat_lead_gate_high == 0 || stat_lead_moved == 0
+        || stat_lead_negative == 0
         || (S - BEAT_SAMPLES < 2 ** BLANK_W - 1 && stat_phase_gate_end == 0)) begin
       errors++;
       $error("tb_bottom: a case of the test did not occur");
