@@ -88,14 +88,14 @@ specification alone, and that review gave DR-29 to DR-38. A later fault in
 the table checkers of the register port gave DR-39. Merged water that the
 small build missed gave DR-40, and its fix, the Q1.15 decay table with
 ``SHALLOW_LIMIT`` 0, was reviewed in the same way and gave DR-41 to DR-49.
-The start lead of the bottom search (``DECAY_MODE.LEAD``), meant to flag
-merged water closer to the surface, was reviewed in the same way, from the
-requirements and the interface specification alone, and gave DR-50 to
-DR-60. Their fixes are proposed and are not yet in the specification. The
-figures in these rows come from cases worked through the arithmetic of
-section 5.5 with pulses of 2 samples sigma, the matched 24-tap template, a
-surface window of 16 bins, ``BOT_BLANK`` 24, tables made at 16 phases,
-thr_b at 6 sigma and additive noise of one channel, 100 records per point.
+Merged water that was still missed at 1.5 to 4.5 samples of water path gave
+DR-50, and its fix, the start lead of ``DECAY_MODE.LEAD``, was reviewed in
+the same way and gave DR-51 to DR-61. The figures in the failing cases of
+DR-51 to DR-61 come from cases worked through the arithmetic of section 5.5
+with pulses of 2 samples sigma, the matched 24-tap template, a surface
+window of 16 bins, ``BOT_BLANK`` 24, tables made at 16 phases, thr_b at 6
+sigma and additive noise of one channel, 100 records per point, and not
+from the verification's model or sets.
 Where a finding has no
 fix, the known-issue list of the README carries it. The findings are given in
 the following table.
@@ -243,106 +243,120 @@ DR-48  Low      With DECAY_STEP 1 or 2 or with PHASE the 5%   Section 5.5 states
                 margin holds only at the entries' offsets.    the entries' own offsets.
 DR-49  Low      The paragraph said a bottom is found in the   The wording is corrected, and the other       Reading of the documents
                 blanking, and Q0.16 was still named in other  documents name Q1.15.
-DR-50  High     LEAD 1 with a green start (no NIR surface, or Section 5.5 states that LEAD gains only where ``set_bottom_merged_*`` split by start
-                d_nir beyond d_green + 16) and a bottom of a  the start position does not move with the     lane, SHALLOW rate per band of water
-                third of the surface 2 samples behind it. The green return, that is for an NIR start, and   path at LEAD 0 and 1; known issue
-                bottom pulls the green fit about 0.46 bin     that a green start flags merged water as at
-                late, so A moves up the edge with it and      LEAD 0. Merged water under a green start
-                takes the same share of the bottom as at LEAD stays a known issue.
+DR-50  High     Merged water 1.5 to 4.5 samples of water path DECAY_MODE.LEAD moves the start k bins ahead  ``bottom_merged_near_*``,
+                behind the surface (0.11 to 0.33 m), bottom a of the surface and reads A there at the       ``bottom_merged_*``, ``bottom_empty_*``,
+                third of the green surface, NIR start. The    surface's phase, where the bottom's share is  ``bottom_decay_above_one_*``,
+                bottom adds to y(s), so the scaled table      far smaller (section 5.5). The merged-water   ``set_bottom_merged_*``,
+                subtracted most of it with the surface. At    setting is LEAD 1 with PHASE 1.               ``set_bottom_shallow_*`` (``make
+                1.5 to 2 samples and 30 to 34 dB SHALLOW was                                                accuracy``), ``decay_lead_*``,
+                missed on up to 15 of 40 records (small) and                                                ``bottom_*`` unit testbench
+                5 of 40 (large), and at 2 to 2.6 samples on a
+                few records at 20 to 27 dB in the small
+                build.
+DR-51  High     LEAD 1 with a green start (no NIR surface, or Section 5.5 states that LEAD serves an NIR    Reading of section 5.5; the merged cases
+                d_nir beyond d_green + 16) and a bottom of a  start, whose position the bottom does not     and sets run an NIR start; known issue
+                third of the surface 2 samples behind it. The move, and that a green start's A moves up the
+                bottom pulls the green fit about 0.46 bin     edge with the bottom. Merged water under a
+                late, so A moves up the edge with it and      green start stays a known issue.
+                takes the same share of the bottom as at LEAD
                 0 (1.30 against 1.29 times A without the
                 bottom). In the worked sets at 30 and 40 dB,
                 LEAD 1 and 2 flag no more records than LEAD
                 0.
-DR-51  High     The reach of about 2 samples at 20 dB and 1.5 The paragraph gives the reach as measured:    ``make accuracy``
-                at 30 dB cannot be checked. The text names    the sets, build, start lane, definition of    (``set_bottom_merged_*`` per band, start
-                neither the peak and noise behind the dB      the dB and fraction of records flagged per    lane and build); known issue
-                (surface or bottom, lane or channel, build),  band of water path, naming the make target
-                nor the start lane, the fraction flagged or   that measured them. It states that nearer
-                the make target. Read as the green surface    water is not flagged and is a known issue.
-                peak over the sample noise of one channel, a  Figures not yet measured are removed.
+DR-52  High     The reach of about 2 samples at 20 dB and 1.5 The paragraph names the start lane and the dB ``make accuracy``
+                at 30 dB cannot be checked. The text names    (the bottom's peak over the noise sigma of    (``bottom_merged_near_*``,
+                neither the peak and noise behind the dB      one channel) and gives the reach as the       ``bottom_merged_*``,
+                (surface or bottom, lane or channel, build),  merged cases and sets measure it. The README  ``set_bottom_merged_*`` per band of
+                nor the start lane, the fraction flagged or   gives the figures per build with the make     water path); known issue
+                the make target. Read as the green surface    target, and the water nearer than that is a
+                peak over the sample noise of one channel, a  known issue.
                 lone bottom of a third of it filters to 1.05
                 thr_b at 20 dB. The worked NIR start at LEAD
                 1 flags none below 4.5 samples at 20 dB, and
                 1% at 2 samples and 33% at 2.5 at 30 dB.
                 Nearer water, which the requirements ask to
-                be flagged, is not mentioned.
-DR-52  Medium   LEAD changed by a commit of settings alone.   Section 5.5 states that a table holds for one Reading of sections 5.5 and 8.5; a
-                The decay table is kept (section 8.5), but a  LEAD, PHASE, REF, DECAY_STEP, BOT_BLANK and   ``reconfig_*`` case that commits LEAD
-                table made for another LEAD is read k bins    pair of lane offsets. Section 8.5 states that with and without a new table
-                off at every offset. A table made at LEAD 0   a commit that changes any of them must also
-                and run at LEAD 1 (NIR start, backscatter     swap in a table made for the new values.
+                be flagged, is not mentioned. These worked
+                figures come from the simplified arithmetic
+                named above; the verification's model and RTL
+                flag far more of the merged sets (README,
+                section 4.1).
+DR-53  Medium   LEAD changed by a commit of settings alone.   Section 5.5 states that a table holds for the Reading of sections 5.5 and 8.5; no test
+                The decay table is kept (section 8.5), but a  LEAD, PHASE, REF, DECAY_STEP, BOT_BLANK and   commits LEAD without its table
+                table made for another LEAD is read k bins    lane offsets it was made with, so a commit
+                off at every offset. A table made at LEAD 0   that changes one of them must also swap in a
+                and run at LEAD 1 (NIR start, backscatter     table made for the new values.
                 0.15 of the surface, no bottom, no noise)
                 leaves 13% of A above 0 at offset 4, about
                 1.3 thr_b at 30 dB, so every such record is
                 flagged SHALLOW.
-DR-53  Medium   PHASE 0 with LEAD above 0 is allowed, and A   LEAD above 0 is used with PHASE 1, as REF is  Reading of section 5.5
-                is then y(s) on the steep edge. For a green   used with DECAY_STEP 0, and the sentence on
-                start A spans 0.87 to 0.98 of the peak over   the fixed distance names PHASE 1 (section
-                the sub-bin phase at LEAD 1 and 0.47 to 0.68  5.5).
+DR-54  Medium   PHASE 0 with LEAD above 0 is allowed, and A   Section 5.5 states that LEAD is used with     Reading of section 5.5
+                is then y(s) on the steep edge. For a green   PHASE 1 and DECAY_STEP 0, and that A is
+                start A spans 0.87 to 0.98 of the peak over   independent of the sub-bin position with
+                the sub-bin phase at LEAD 1 and 0.47 to 0.68  PHASE 1.
                 at LEAD 3, against 0.98 to 1 at LEAD 0, and
                 the table must cover that spread. The
                 paragraph says that A does not depend on the
                 sub-bin position, which holds only with PHASE
                 1.
-DR-54  Medium   LEAD 1 with DECAY_STEP 2. The surface peak    LEAD above 0 is used with DECAY_STEP 0        Reading of section 5.5
+DR-55  Medium   LEAD 1 with DECAY_STEP 2. The surface peak    As DR-54, LEAD is used with DECAY_STEP 0      Reading of section 5.5
                 lies at offset 1, between entries 0 and 1     (section 5.5).
                 (offsets 0 and 4), so the linear
                 interpolation must reach over it. For a
                 noise-free pulse at one phase, the pair with
-                the least entry 0 (1.19 and 0.91)
-                over-subtracts offsets 3 and 4, where merged
+                the least entry 0 (1.19 and 0.91) over-
+                subtracts offsets 3 and 4, where merged
                 bottoms lie, by 15% and 31% of A, against 8%
                 and 11% for the same choice at LEAD 0.
-DR-55  Medium   The prose reads A between bin s and its       A is read between bin s and bin s + sgn p,    Reading of section 5.5; ``bottom_*``
-                neighbour on the surface's side, which is bin the neighbour on the side to which the        unit testbench with p of both signs at
-                s + 1 whenever k is above 0. The formula      surface lies from bin s + k (section 5.5).    LEAD 1
+DR-56  Medium   The prose reads A between bin s and its       A is read between bin s and bin s + sgn p     ``bottom_*`` unit testbench (both signs
+                neighbour on the surface's side, which is bin (section 5.5).                                of p, p = 0, neighbours outside the
+                s + 1 whenever k is above 0. The formula                                                    gate), ``decay_lead_*``
                 takes bin s + sgn p, which is s − 1 when p is
                 below 0. An implementation from the prose
                 interpolates toward s + 1 and reads A up to
                 one bin late for every surface before bin s +
                 k.
-DR-56  Medium   The hold within m_nir +- 16 follows the term  s = clamp(m_nir + o − k, max(0, m_nir − 16),  ``bottom_*`` unit testbench (lane
-                − k, so it may hold s or the bin before k is  min(S − 1, m_nir + 16)) with o =              offsets at the hold, k = 0 to 3)
-                taken off. With an offset of −16 bins and k = floor((LANE_OFFSET_nir − LANE_OFFSET_green +
-                1 the first gives s = m_nir − 16 with p       128) / 256). The clamp of p holds while −16
-                clamped from about −256, the second s = m_nir <= o − k <= 16 and s is not held in the gate,
-                − 17 with the true phase. The stated bound on apart from p = −256, a 1/256-bin error.
+DR-57  Medium   The hold within m_nir +- 16 follows the term  s is given as one clamp, clamp(m_nir + o - k, ``bottom_*`` unit testbench (lead cut by
+                − k, so it may hold s or the bin before k is  max(0, m_nir - 16), min(S - 1, m_nir + 16)),  the NIR hold, k = 0 to 3),
+                taken off. With an offset of −16 bins and k = and section 5.5 states when the clamp of p    ``decay_lead_*`` (NIR hold at m_nir -
+                1 the first gives s = m_nir − 16 with p       changes p.                                    16)
+                clamped from about −256, the second s = m_nir
+                − 17 with the true phase. The stated bound on
                 the lane offsets plus 256 k is sufficient
                 only, because k moves s one way. p also
                 reaches −256 and clamps without a hold
                 (offset difference 128, NIR fraction −128).
-DR-57  Low      A start held at bin 0 (a green m below k, or  START_EDGE is also set when s is held, or     ``start_edge_*`` with m below 16 at LEAD
-                an NIR start with o − k below −m_nir) reads A when a bin read for A is below 11, because A  3 and with an NIR start held at bin 0
-                at bin 0 instead of k bins before the         and p are then not those of the surface
-                surface, p clamps at −255 and the table is    (sections 5.5 and 6.2).
-                read up to k bins off. An NIR start with
+DR-58  Low      A start held at bin 0 (a green m below k, or  Not changed in the design. Section 5.5 states ``decay_lead_*`` (starts held at bin 0);
+                an NIR start with o − k below −m_nir) reads A that a start held at bin 0 reads A and p away known issue
+                at bin 0 instead of k bins before the         from the surface, and that LEAD 3 filters A
+                surface, p clamps at −255 and the table is    partly from outside the gate for a surface
+                read up to k bins off. An NIR start with      bin up to 15. Known issue.
                 m_nir of 12 or more sets no flag. At LEAD 3,
                 A reads y(m − 4), whose filter support leaves
                 the gate for m up to 15, past the SURF_EDGE
                 rule.
-DR-58  Medium   LEAD ends the blanking k bins earlier behind  Section 5.5 states that BOT_BLANK counts from Reading of section 5.5;
-                the surface for the same BOT_BLANK. REF's     s and is raised by k to keep the end of the   ``bottom_clipped_ref_*`` at LEAD 1
-                reference bin moves onto the filtered tail,   blanking, and that it is at least k plus the
-                the rule that BOT_BLANK reach past that tail  surface window, or k plus the filtered tail
-                and the reach of DR-44 change, and with       with REF.
+DR-59  Medium   LEAD ends the blanking k bins earlier behind  Section 5.5 states that BOT_BLANK counts from Reading of section 5.5
+                the surface for the same BOT_BLANK. REF's     s and is raised by k for a blanking that must
+                reference bin moves onto the filtered tail,   end at a given distance past the surface.
+                the rule that BOT_BLANK reach past that tail
+                and the reach of DR-44 change, and with
                 BOT_BLANK below k plus the surface window the
                 surface peak lies in the candidate search.
                 The merged width also counts bins s + 1 to s
                 + k, ahead of the surface, where no bottom
                 lies.
-DR-59  Medium   The table's first step takes each ratio at    Each entry starts at 1.05 times the largest   ``make model-checks`` (hand-worked table
-                its offset, but with PHASE a return gives     ratio of the returns whose offset j − p/256   at PHASE 1 and LEAD 1 with p near +-256)
-                ratios at j − p/256, at an integer offset     lies within half a bin of j, rounded up. A
-                only where p = 0, so one maker takes almost   failing condition raises the entry of E(j)
-                no ratio and no 5% margin and another takes   with the larger weight (D(j) while p is at
-                the nearest offset. The raising names no      most 128 in magnitude, otherwise D(j − sgn
-                entry. With p near 256 in magnitude E(j)      p)) by the least amount that meets it.
+DR-60  Medium   The table's first step takes each ratio at    Section 5.5 states that under PHASE each      Reading of section 5.5; ``make model-
+                its offset, but with PHASE a return gives     return's ratios are interpolated linearly     checks`` (table maker)
+                ratios at j − p/256, at an integer offset     between its own offsets, and that a shortfall
+                only where p = 0, so one maker takes almost   raises every entry that E(j) or D(j) reads by
+                no ratio and no 5% margin and another takes   the shortfall, as the table maker of the
+                the nearest offset. The raising names no      verification does.
+                entry. With p near 256 in magnitude E(j)
                 hardly moves with D(j). In a worked 16-phase
                 table at LEAD 0 with surfaces on the rising
                 edge (window 8), raising D(j) first drove
                 entries 1, 3 and 5 to 65535, where raising
                 the heavier entry gives 1.24, 0.94 and 0.43.
-DR-60  Low      Ratios past the entry limit are said to come  The sentence names LEAD 2 and 3 under strong  Reading of section 5.5
+DR-61  Low      Ratios past the entry limit are said to come  The sentence names LEAD 2 and 3 under strong  Reading of section 5.5
                 from an NIR start over a weak green surface.  backscatter among the sources (section 5.5).
                 At LEAD 3 the worked tables of a green start
                 reach entries of 1.86 without backscatter and
