@@ -310,38 +310,44 @@ every record and its slot against the model and dumps the records for the
 measurement. The sets are listed in the following table, with the records
 that hold a bottom.
 
-=========================== ===== ======= ======= ==========================================
-Set                         Cases Records Bottoms Content
-=========================== ===== ======= ======= ==========================================
-set_surface_nir_large       14    670     Drawn   NIR surface, clear and turbid water
-set_surface_nir_small       14    670     Drawn   As the large build
-set_surface_green_large     14    670     Drawn   Green surface with the NIR channel
-                                                  disabled or enabled without a return
-set_surface_green_small     14    670     Drawn   As the large build
-set_surface_sum_nir_large   32    2,048   Drawn   NIR surface, one sequence of 64 shots
-                                                  per case
-set_surface_sum_nir_small   32    2,048   Drawn   NIR surface, four sequences of 16 shots
-                                                  per case
-set_surface_sum_green_large 32    2,048   Drawn   Green surface, one sequence of 64 shots
-                                                  per case
-set_surface_sum_green_small 32    2,048   Drawn   Green surface, four sequences of 16
-                                                  shots per case
-set_bottom_large            4     400     270     Coastal, turbid, gate-end and clear deep
-                                                  water
-set_bottom_small            4     400     270     As the large build
-set_bottom_clipped_large    5     300     225     Clipped surfaces over faint bottoms,
-                                                  DECAY_MODE.REF
-set_bottom_clipped_small    5     300     225     As the large build
-set_bottom_shallow_large    3     300     210     Depths from 0 m, DECAY_MODE.PHASE
-                                                  with LEAD 1
-set_bottom_shallow_small    3     300     210     As the large build
-set_bottom_merged_large     5     400     300     Bottoms 0 to 4.5 samples of water path
-                                                  behind the surface, and water with
-                                                  long or strong backscatter and no bottom
-set_bottom_merged_small     5     400     300     As the large build
-set_weak_n64_large          10    1,920   1,920   30 sequences of 64 shots
-set_weak_n16_small          3     480     480     30 sequences of 16 shots
-=========================== ===== ======= ======= ==========================================
+============================= ===== ======= ======= ==========================================
+Set                           Cases Records Bottoms Content
+============================= ===== ======= ======= ==========================================
+set_surface_nir_large         14    670     Drawn   NIR surface, clear and turbid water
+set_surface_nir_small         14    670     Drawn   As the large build
+set_surface_green_large       14    670     Drawn   Green surface with the NIR channel
+                                                    disabled or enabled without a return
+set_surface_green_small       14    670     Drawn   As the large build
+set_surface_sum_nir_large     32    2,048   Drawn   NIR surface, one sequence of 64 shots
+                                                    per case
+set_surface_sum_nir_small     32    2,048   Drawn   NIR surface, four sequences of 16 shots
+                                                    per case
+set_surface_sum_green_large   32    2,048   Drawn   Green surface, one sequence of 64 shots
+                                                    per case
+set_surface_sum_green_small   32    2,048   Drawn   Green surface, four sequences of 16
+                                                    shots per case
+set_bottom_large              4     400     270     Coastal, turbid, gate-end and clear deep
+                                                    water
+set_bottom_small              4     400     270     As the large build
+set_bottom_clipped_large      5     300     225     Clipped surfaces over faint bottoms,
+                                                    DECAY_MODE.REF
+set_bottom_clipped_small      5     300     225     As the large build
+set_bottom_shallow_large      3     300     210     Depths from 0 m, DECAY_MODE.PHASE
+                                                    with LEAD 1
+set_bottom_shallow_small      3     300     210     As the large build
+set_bottom_merged_large       5     400     300     Bottoms 0 to 4.5 samples of water path
+                                                    behind the surface, and water with
+                                                    long or strong backscatter and no bottom
+set_bottom_merged_small       5     400     300     As the large build
+set_bottom_merged_far_large   12    480     480     Bottoms 2 to 4.5 samples of water path
+                                                    at 20 to 34 dB
+set_bottom_merged_far_small   12    480     480     As the large build
+set_bottom_merged_near_large  16    640     640     Bottoms 1.5 to 2 samples of water path
+                                                    at 30 to 34 dB
+set_bottom_merged_near_small  16    640     640     As the large build
+set_weak_n64_large            10    1,920   1,920   30 sequences of 64 shots
+set_weak_n16_small            3     480     480     30 sequences of 16 shots
+============================= ===== ======= ======= ==========================================
 
 The surface sets draw the peak SNR of the reporting lane in seven bands per
 water type: 20 to 23, 23 to 28, 28 to 34, 34 to 40, 40 to 47 and 47 to 54 dB,
@@ -397,7 +403,9 @@ path (0 to 0.33 m) behind the surface. Three cases per build hold 100 such
 records each. Two further cases hold 50 records without a bottom each, one
 in the water of bottom_empty_long_* and one in that of bottom_empty_strong_*,
 each with the decay table of its own water. The merged sets run the settings
-of the shallow sets.
+of the shallow sets. The far and near merged sets repeat the scenes of
+bottom_merged_* and bottom_merged_near_* in cases of 40 records with the
+same settings, 480 and 640 bottoms per build.
 
 The weak sets draw bottoms of 2 to 6 dB (64 shots) and 4 to 7 dB (16 shots)
 per shot, so that only the sum reaches the detection threshold. The small

@@ -47,7 +47,9 @@ BOTTOM_CASES = ["bottom_accuracy_large", "bottom_accuracy_small", "bottom_weak_n
                 "bottom_decay_above_one_large", "bottom_decay_above_one_small"]
 # Sets whose SHALLOW rate is also given per band of water path
 PATH_SETS = ["set_bottom_shallow_large", "set_bottom_shallow_small", "set_bottom_merged_large",
-             "set_bottom_merged_small"]
+             "set_bottom_merged_small", "set_bottom_merged_far_large",
+             "set_bottom_merged_far_small", "set_bottom_merged_near_large",
+             "set_bottom_merged_near_small"]
 
 
 @dataclass

@@ -305,6 +305,24 @@ def merged_jobs(build, seed, cases, empty):
             for kind, plan in plans]
 
 
+# Merged sets of the merged cases' two scenes in cases of 40 records: the
+# bottom 2 to 4.5 samples of water path behind the surface at 20 to 34 dB
+# (far), and 1.5 to 2 samples at 30 to 34 dB (near)
+MERGED_SCENES = dict(far=gen_bottom.MERGED_SCENE, near=gen_bottom.NEAR_SCENE)
+
+
+def merged_scene_jobs(build, kind, seed, cases):
+    scene = AIRCRAFT if build == "large" else DRONE
+    plans = [(f"{number}", Plan(seed=seed + number, water=gen_bottom.MERGED,
+                                segments=(Segment(1, 40, None),), bottom_share=1.0,
+                                **scene, **MERGED_SCENES[kind]))
+             for number in range(1, cases + 1)]
+    window = merged_window([plan for _, plan in plans])
+    return [Job(f"set_bottom_merged_{kind}_{build}_{number}", f"set_bottom_merged_{kind}_{build}",
+                replace(plan, window=window), "nir")
+            for number, plan in plans]
+
+
 def weak_jobs(build, seed, cases, sequences):
     if build == "large":
         shots, snr, scene = 64, (2.0, 6.0), AIRCRAFT
@@ -330,6 +348,10 @@ JOBS = (surface_jobs("large", "nir", 61100) + surface_jobs("small", "nir", 61200
         + shallow_jobs("large", 65100, cases=3) + shallow_jobs("small", 65200, cases=3)
         + merged_jobs("large", 66100, cases=3, empty=50)
         + merged_jobs("small", 66200, cases=3, empty=50)
+        + merged_scene_jobs("large", "far", 67300, cases=12)
+        + merged_scene_jobs("small", "far", 67400, cases=12)
+        + merged_scene_jobs("large", "near", 67100, cases=16)
+        + merged_scene_jobs("small", "near", 67200, cases=16)
         + weak_jobs("large", 63100, cases=10, sequences=3)
         + weak_jobs("small", 63200, cases=3, sequences=10))
 PLANS = {job.name: job for job in JOBS}
