@@ -533,13 +533,14 @@ every bottom of a third of the green surface from 2 samples of water path
 at 20 dB (the bottom's peak over the noise σ of one channel), and from 1.5
 samples at 30 dB, and leave returns without a bottom under backscatter clean.
 The records left unflagged are mostly those whose NIR position lies late,
-toward the bottom, because *A* and *E* then move with it. A larger lead takes *A* further from the bottom but lower on the
-edge, where its noise and that of the position, scaled by the larger ratios
-of the table, reach the threshold in returns without a bottom, and where
-strong backscatter raises ratios past the entry limit. A start held at bin 0
-reads *A* and *p* away from the surface, and with ``LEAD`` 3 *A* is filtered
-partly from outside the gate for a surface bin up to 15. At limit 0
-a resolved bottom whose rising edge still lies in the blanking also sets
+toward the bottom, because *A* and *E* then move with it. A larger lead
+takes *A* further from the bottom but lower on the edge, where its noise and
+that of the position, scaled by the larger ratios of the table, reach the
+threshold in returns without a bottom, and where strong backscatter raises
+ratios past the entry limit. A start held at bin 0 reads *A* and *p* away
+from the surface, and with ``LEAD`` 3 *A* is filtered partly from outside
+the gate for a surface bin up to 15. At limit 0 a resolved bottom whose
+rising edge still lies in the blanking also sets
 SHALLOW, up to about σ\ :sub:`f` sqrt(2 ln *R*) bins past it for a bottom
 *R* times thr\ :sub:`b`, and the record then carries the bottom as well.
 
