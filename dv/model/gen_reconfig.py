@@ -925,18 +925,30 @@ def case_commit_disabled(build, name, seed):
 # ------------------------------------------------------------------------------
 # table_keep: settings-only and single-table commits (DR-1)
 # ------------------------------------------------------------------------------
-def bottom_key(shot, copy, gain, decay):
-    """Record fields of the bottom of the shot's streamed gate under another
-    settings copy, gain table and decay table."""
+def bottom_trace(shot, copy, gain, decay):
+    """Bottom search of the shot's streamed gate under another settings copy,
+    gain table and decay table, with the lanes it started from and its
+    settings."""
     lanes = reprocess(shot, copy, gain)
     figures = shot.copy.figures
     settings = regs.Settings(copy, figures)
     curve = dsp.gain_curve(gain, settings.gain_step, figures.gate)
-    found = bottom.search(lanes["green_y"], curve, lanes["lane_noise"][0],
-                          bottom.BottomSettings.from_copy(copy), decay, lanes["green"],
-                          lanes["nir"])
+    search = bottom.BottomSettings.from_copy(copy)
+    found = bottom.search(lanes["green_y"], curve, lanes["lane_noise"][0], search, decay,
+                          lanes["green"], lanes["nir"])
+    return found, lanes, search
+
+
+def record_key(found):
+    """Record fields of a bottom search."""
     return (found.found, found.water_path, found.amplitude, found.width, found.conf,
             found.shallow, found.edge)
+
+
+def bottom_key(shot, copy, gain, decay):
+    """Record fields of the bottom of the shot's streamed gate under another
+    settings copy, gain table and decay table."""
+    return record_key(bottom_trace(shot, copy, gain, decay)[0])
 
 
 def case_table_keep(build, name, seed):
@@ -1924,19 +1936,6 @@ def case_reconfig_defaults(build, name, seed):
 # ------------------------------------------------------------------------------
 # decay_lead: LEAD 1 to 3 with the REF and PHASE bits
 # ------------------------------------------------------------------------------
-def bottom_trace(shot, copy, gain, decay):
-    """Bottom search of the shot's streamed gate under a settings copy, with
-    the lanes it started from."""
-    lanes = reprocess(shot, copy, gain)
-    figures = shot.copy.figures
-    settings = regs.Settings(copy, figures)
-    curve = dsp.gain_curve(gain, settings.gain_step, figures.gate)
-    search = bottom.BottomSettings.from_copy(copy)
-    found = bottom.search(lanes["green_y"], curve, lanes["lane_noise"][0], search, decay,
-                          lanes["green"], lanes["nir"])
-    return found, lanes, search
-
-
 def case_decay_lead(build, name, seed):
     large = build == "large"
     scn = Traffic(name, build, 80000, seed)
@@ -2033,8 +2032,7 @@ def case_decay_lead(build, name, seed):
                     seen.add("A from p < 0")
                 plain = dict(copy)
                 plain[regs.DECAY_MODE] = mode & ~regs.DECAY_MODE_LEAD
-                if (bottom_key(shot, copy, gain, decay)
-                        != bottom_key(shot, plain, gain, decay)):
+                if record_key(found) != bottom_key(shot, plain, gain, decay):
                     sensitive.add(k)
         wanted = {"green start", "start held at 0", "NIR hold", "A from p > 0", "A from p < 0"}
         require(wanted <= seen, f"missing {sorted(wanted - seen)}")
