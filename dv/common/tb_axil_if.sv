@@ -68,14 +68,18 @@ interface tb_axil_if
 
   drive_t drive;
 
+  // A channel's address, data and strobes matter only while its valid is
+  // high. While it is low they carry the inverse of the last access's, every
+  // bit changed, so a slave that takes them outside the handshake, before it
+  // or after it, stores a wrong value.
   function automatic void apply();
-    awaddr  = drive.awaddr;
+    awaddr  = drive.awvalid ? drive.awaddr : ~drive.awaddr;
     awvalid = drive.awvalid;
-    wdata   = drive.wdata;
-    wstrb   = drive.wstrb;
+    wdata   = drive.wvalid ? drive.wdata : ~drive.wdata;
+    wstrb   = drive.wvalid ? drive.wstrb : ~drive.wstrb;
     wvalid  = drive.wvalid;
     bready  = drive.bready;
-    araddr  = drive.araddr;
+    araddr  = drive.arvalid ? drive.araddr : ~drive.araddr;
     arvalid = drive.arvalid;
     rready  = drive.rready;
   endfunction

@@ -506,10 +506,13 @@ module tb_case
           end
           next_operation++;
         end
-        s_axil_awaddr  <= write_op.addr;
-        s_axil_wdata   <= write_op.data;
-        s_axil_wstrb   <= write_op.strb;
-        s_axil_araddr  <= read_op.addr;
+        // Outside its handshake a channel carries the inverse of its
+        // operation's address, data and strobes, as the register port master
+        // of the directed tests does
+        s_axil_awaddr  <= (write_waiting && !aw_taken) ? write_op.addr : ~write_op.addr;
+        s_axil_wdata   <= (write_waiting && !w_taken) ? write_op.data : ~write_op.data;
+        s_axil_wstrb   <= (write_waiting && !w_taken) ? write_op.strb : ~write_op.strb;
+        s_axil_araddr  <= (read_waiting && !ar_taken) ? read_op.addr : ~read_op.addr;
         s_axil_awvalid <= write_waiting && !aw_taken;
         s_axil_wvalid  <= write_waiting && !w_taken;
         s_axil_arvalid <= read_waiting && !ar_taken;
