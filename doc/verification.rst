@@ -923,6 +923,21 @@ M19    rtl/slr_surf_fit.sv      M19.eqy (632           The lane index is one bit
 
 The job fails, as it must, on the non-equivalent row M20 of the same unit.
 
+One-line faults reported from outside the draws are kept in
+``dv/mutants/reported.tsv``, deliberate test bugs as well, written by hand
+with the test that catches each, and run by ``make mutants`` with the
+drawn rows. They have no waiver list. The rows are given in the following
+table.
+
+====== ============================ ======================= =====================================
+Row    Fault                        Catching test           What the test shows
+====== ============================ ======================= =====================================
+R01    rtl/slr_regs_axil.sv: W      ``axil_protocol_*``     A register write with W before AW
+       data and strobes copied in                           keeps the old value (the copy holds
+       every cycle without a W                              the inverted strobes), and gain-table
+       handshake                                            words read back inverted
+====== ============================ ======================= =====================================
+
 9 Coverage
 ==========
 

@@ -15,10 +15,12 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 # The waveform processor's table and the SPAD histogrammer's, each with its
-# own waivers
+# own waivers, and the faults reported from outside the draws, which have
+# no waiver list
 TABLES = (
     (ROOT / "dv" / "mutants" / "mutants.tsv", ROOT / "dv" / "mutants" / "waivers.txt"),
     (ROOT / "dv" / "mutants" / "spad_mutants.tsv", ROOT / "dv" / "mutants" / "spad_waivers.txt"),
+    (ROOT / "dv" / "mutants" / "reported.tsv", None),
 )
 WAIVER_LIMIT = 2
 WORK = ROOT / "build" / "mutants"
@@ -46,6 +48,8 @@ def read_waivers():
     """{id: (proof job, reason)}. A waiver stands only on its equivalence proof."""
     waivers = {}
     for _, path in TABLES:
+        if path is None:
+            continue
         if not path.is_file():
             raise SystemExit(f"error: waiver list {path.relative_to(ROOT)} is missing")
         waivers.update(read_waiver_file(path))
