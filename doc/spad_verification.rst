@@ -25,8 +25,8 @@ Module                   Function
                          cycle count, cycle watchdog, verdict)
 ``tb_spad_stim``         Port drives, case runner, directed tests (``dv/spad_tb/tests``),
                          with the shared AXI4-Lite master ``tb_axil_if``, which drives
-                         each channel's address, data and strobes inverted outside its
-                         handshake
+                         each channel's address, data and strobes inverted while its
+                         valid is low
 ``tb_spad_beats``        Histogram stream monitor: every taken beat, compared in order
                          with ``expected.txt``
 ``tb_spad_raw_mon``      Raw monitor, bound to ``read_pileup_item``: every word item

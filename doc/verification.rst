@@ -86,11 +86,11 @@ wait beside it. Lines are in cycle order, and a write and a read of one cycle
 may stand in either order. A register write issued in cycle *x* takes
 effect in cycle *x* + 1. The generator leaves at least 2 cycles after a
 register operation and 32 cycles after a table access before the next
-operation of the same kind. Outside its handshake each channel carries the
-inverse of its operation's address, data and strobes, every bit changed, so
-a port that takes them in another cycle stores a wrong value. The register
-port master of the directed tests (``axil_protocol_*``, ``reset_ports_*``)
-drives its channels in the same way.
+operation of the same kind. While its valid is low each channel carries the
+inverse of its last operation's address, data and strobes, every bit
+changed, so a port that copies them after the handshake stores a wrong
+value. The register port master of the directed tests (``axil_protocol_*``,
+``reset_ports_*``) drives its channels in the same way.
 
 ========================================= ====================================
 Line                                      Operation

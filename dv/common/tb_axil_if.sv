@@ -70,8 +70,8 @@ interface tb_axil_if
 
   // A channel's address, data and strobes matter only while its valid is
   // high. While it is low they carry the inverse of the last access's, every
-  // bit changed, so a slave that takes them outside the handshake, before it
-  // or after it, stores a wrong value.
+  // bit changed, so a slave that copies them after the handshake stores a
+  // wrong value.
   function automatic void apply();
     awaddr  = drive.awvalid ? drive.awaddr : ~drive.awaddr;
     awvalid = drive.awvalid;

@@ -506,7 +506,7 @@ module tb_case
           end
           next_operation++;
         end
-        // Outside its handshake a channel carries the inverse of its
+        // While its valid is low a channel carries the inverse of its last
         // operation's address, data and strobes, as the register port master
         // of the directed tests does
         s_axil_awaddr  <= (write_waiting && !aw_taken) ? write_op.addr : ~write_op.addr;
