@@ -381,6 +381,9 @@ module tb_case
     bit          aw_taken;
     bit          w_taken;
     bit          ar_taken;
+    bit          aw_due;
+    bit          w_due;
+    bit          ar_due;
     operation_t  write_op;
     operation_t  read_op;
     operation_t  due;
@@ -509,13 +512,16 @@ module tb_case
         // While its valid is low a channel carries the inverse of its last
         // operation's address, data and strobes, as the register port master
         // of the directed tests does
-        s_axil_awaddr  <= (write_waiting && !aw_taken) ? write_op.addr : ~write_op.addr;
-        s_axil_wdata   <= (write_waiting && !w_taken) ? write_op.data : ~write_op.data;
-        s_axil_wstrb   <= (write_waiting && !w_taken) ? write_op.strb : ~write_op.strb;
-        s_axil_araddr  <= (read_waiting && !ar_taken) ? read_op.addr : ~read_op.addr;
-        s_axil_awvalid <= write_waiting && !aw_taken;
-        s_axil_wvalid  <= write_waiting && !w_taken;
-        s_axil_arvalid <= read_waiting && !ar_taken;
+        aw_due         = write_waiting && !aw_taken;
+        w_due          = write_waiting && !w_taken;
+        ar_due         = read_waiting && !ar_taken;
+        s_axil_awaddr  <= aw_due ? write_op.addr : ~write_op.addr;
+        s_axil_wdata   <= w_due ? write_op.data : ~write_op.data;
+        s_axil_wstrb   <= w_due ? write_op.strb : ~write_op.strb;
+        s_axil_araddr  <= ar_due ? read_op.addr : ~read_op.addr;
+        s_axil_awvalid <= aw_due;
+        s_axil_wvalid  <= w_due;
+        s_axil_arvalid <= ar_due;
 
         if (at + 1 >= case_cycles && next_operation == operations.size() && !write_waiting &&
             !read_waiting) begin
