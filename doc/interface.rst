@@ -458,7 +458,8 @@ chosen as follows, with *k* = ``DECAY_MODE.LEAD`` (0 to 3 bins):
    floor((LANE_OFFSET\ :sub:`nir` − LANE_OFFSET\ :sub:`green` + 128) / 256).
    The start lane is the NIR lane.
 2. Otherwise, when the green lane has a surface, *s* = max(0,
-   *m*\ :sub:`green` − *k*) and the start lane is the green lane.
+   *m*\ :sub:`green` − *k*) and the start lane is the green lane, unless
+   the start is taken from the green rising edge (below).
 3. Otherwise there is no bottom.
 
 The start's phase is the distance in 1/256 bin from bin *s* + *k* to the
@@ -467,7 +468,24 @@ start lane's surface in the green lane,
     p = clamp(pos\ :sub:`start` − 256 (s + k) − LANE_OFFSET\ :sub:`green`, −255, 255)
 
 where pos\ :sub:`start` is the corrected surface position of the start lane
-(section 5.4). The start amplitude is *A* = max(0, *y*\ (*s*)) when *k* is
+(section 5.4).
+
+A green start with *k* above 0 and ``DECAY_MODE.PHASE`` 1 is taken from the
+surface's rising edge instead, when it has one. With *m* = *m*\ :sub:`green`
+and *h* = floor(*y*\ (*m*) / 4), the edge bin *e* is one bin after the first
+of bins *m* − 1, *m* − 2, ..., max(0, *m* − 8) with *y* ≤ *h*. The edge crosses
+*h* at *e* − φ / 256, with
+
+    φ = min(255, floor(256 (y(e) − h) / (y(e) − y(e − 1))))
+
+and the start's reference lies 4 bins after the crossing:
+
+    s = min(e + 4 − k, S − 1),    p = clamp(256 (e + 4) − φ − 256 (s + k), −255, 255)
+
+so *p* = −φ unless *s* is held at S − 1. When none of those bins has *y* ≤
+*h* (a surface bin below 1, or an edge longer than 8 bins), rule 2 and the
+phase above apply. pos\ :sub:`start` is the green surface's position in
+either case, so the water path is measured from it. The start amplitude is *A* = max(0, *y*\ (*s*)) when *k* is
 0 or ``DECAY_MODE.PHASE`` is 0. When *k* is above 0 and ``PHASE`` is 1, *A*
 is *y* read *k* bins before the surface, between bin *s* and bin *s* + sgn
 *p*:
@@ -522,10 +540,18 @@ there, read at a fixed distance from the surface so that, with ``PHASE`` 1,
 it does not depend on the surface's sub-bin position. ``LEAD`` is used with
 ``PHASE`` 1 and ``DECAY_STEP`` 0, because without them the table must cover
 the change of *A* with the phase on the steep edge, and the peak falls
-between entries. It serves an NIR start, whose position the bottom does not
-move. A green start's fit is pulled late by a bottom close behind the
-surface, so its *A* moves up the edge with it and the lead gains little. The
-blanking starts *k* bins earlier and ``BOT_BLANK`` counts from there, so a
+between entries. An NIR start gives the surface's position, which the bottom
+does not move. The green maximum and its fit are pulled late by a bottom
+close behind the surface, and a start from them would move *A* and *E* up
+the edge with it, so that the scaled table subtracts the bottom with the
+surface. A green start therefore takes its reference from the rising edge,
+where the bottom's share is smaller: a quarter of *y*\ (*m*) lies 4.7 bins
+before the maximum of a lone pulse of 2 samples σ with a matched template,
+so the reference lies 0.7 bin before the surface and *A* is read *k* + 0.7
+bins before it. A bottom of a third of the surface 1.5 to 4.5 samples behind
+it still moves the edge's crossing late by 0.17 to 0.29 bin, because it
+raises *y*\ (*m*) and with it *h*, against 0.35 to 0.58 bin for the
+maximum. The blanking starts *k* bins earlier and ``BOT_BLANK`` counts from there, so a
 blanking that must end at a given distance past the surface is raised by
 *k*. For merged water with pulses of 2 samples σ, an NIR start, ``LEAD`` 1
 with ``PHASE`` 1, ``SHALLOW_LIMIT`` 0 and thr\ :sub:`b` at 6σ flag nearly
