@@ -45,6 +45,12 @@ WATER_PATH_LIMIT = (1 << 18) - 1
 AMP_LIMIT = 0xFFFF
 TABLE_LAST = 1023
 WINDOW_LIMIT = 32
+# Green start on the rising edge (LEAD above 0 with PHASE): the edge level is
+# floor(y(m) / 4), bins m - 1 to m - 8 are searched for the crossing, and the
+# start's reference lies 4 bins after it
+EDGE_SHIFT = 2
+EDGE_SPAN = 8
+EDGE_REACH = 4
 # Decay-table entries are unsigned Q1.15
 DECAY_SHIFT = 15
 
@@ -146,6 +152,8 @@ class Bottom:
     start_position: int = 0
     reference_amp: int = 0
     phase: int = 0
+    edge_bin: int = None
+    edge_fraction: int = 0
     moved: np.ndarray = None
     candidates: list = field(default_factory=list)
     kept: list = field(default_factory=list)
@@ -170,6 +178,7 @@ class Bottom:
         lines = [f"  bottom start {self.start_lane} s={self.start} k={self.lead}"
                  f" A={self.start_amp}"
                  f" A_r={self.reference_amp} p={self.phase}"
+                 f"{'' if self.edge_bin is None else f' e={self.edge_bin} phi={self.edge_fraction}'}"
                  f" pos_start={self.start_position} merged={self.merged}"
                  f"{' SHALLOW' if self.shallow else ''}"]
         for candidate in self.candidates:
@@ -291,6 +300,38 @@ def start_bin(green, nir, settings, gate):
     return None, None, 0
 
 
+def green_edge(y, peak):
+    """(e, phi) of a green start's rising edge, or None.
+
+    h = floor(y(m) / 4); e - 1 is the first of bins m - 1 down to m - 8 (in
+    the gate) with y at or below h, and the edge crosses h phi / 256 bin
+    before bin e."""
+    level = int(y[peak]) >> EDGE_SHIFT
+    for below in range(peak - 1, max(peak - 1 - EDGE_SPAN, -1), -1):
+        if int(y[below]) <= level:
+            edge = below + 1
+            rise = int(y[edge]) - int(y[below])
+            return edge, min(PHASE_LIMIT, (256 * (int(y[edge]) - level)) // rise)
+    return None
+
+
+def start_point(y, green, nir, settings, gate):
+    """Start lane, start bin, start position, phase and the green edge
+    (e, phi) or None; (None, None, 0, 0, None) without a start."""
+    lane, start, position = start_bin(green, nir, settings, gate)
+    if lane is None:
+        return None, None, 0, 0, None
+    if lane == LANE_GREEN and settings.lead > 0 and settings.phase:
+        edge = green_edge(y, green.peak)
+        if edge is not None:
+            e, phi = edge
+            start = min(e + EDGE_REACH - settings.lead, gate - 1)
+            phase = clamp(256 * (e + EDGE_REACH) - phi - 256 * (start + settings.lead),
+                          -PHASE_LIMIT, PHASE_LIMIT)
+            return lane, start, position, phase, edge
+    return lane, start, position, start_phase(start, position, settings), None
+
+
 # ------------------------------------------------------------------------------
 # Search
 # ------------------------------------------------------------------------------
@@ -306,7 +347,7 @@ def search(y, gain, noise, settings, decay, green, nir):
     gate = len(y)
     result = Bottom()
 
-    lane, start, start_position = start_bin(green, nir, settings, gate)
+    lane, start, start_position, phase, edge = start_point(y, green, nir, settings, gate)
     if lane is None:
         return result
     result.start_lane = lane
@@ -316,8 +357,9 @@ def search(y, gain, noise, settings, decay, green, nir):
     result.start = start
     result.lead = settings.lead
     result.start_position = start_position
-    phase = start_phase(start, start_position, settings)
     result.phase = phase
+    if edge is not None:
+        result.edge_bin, result.edge_fraction = edge
     amplitude = start_amplitude(y, start, phase, settings)
     result.start_amp = amplitude
     reference = reference_amplitude(y, start, amplitude, settings)

@@ -198,13 +198,12 @@ class Envelope:
         has no start bin."""
         gate = self.figures.gate
         search = self.search
-        lane, start, position = bottom.start_bin(lanes["green"], lanes["nir"], search, gate)
+        y = lanes["green_y"]
+        lane, start, _, phase, _ = bottom.start_point(y, lanes["green"], lanes["nir"], search, gate)
         if lane is None:
             self.empty += 1
             return False
         self.returns += 1
-        y = lanes["green_y"]
-        phase = bottom.start_phase(start, position, search)
         amplitude = bottom.start_amplitude(y, start, phase, search)
         if amplitude == 0:
             return True
