@@ -225,6 +225,7 @@ module slr_bottom
       .regs_start_shift        (settings_q.shift),
       .regs_start_origin_shift (settings_q.origin_shift),
       .regs_start_lead         (settings_q.mode.lead),
+      .regs_start_phase        (settings_q.mode.phase),
       .regs_start_blank        (settings_q.blank),
       .regs_start_offset       (settings_q.lane_offset),
       .regs_start_tail_weight  (settings_q.tail_weight),

@@ -44,6 +44,10 @@ module slr_bottom_line
     $error("slr_bottom_line: the start bin's neighbours are not in the line");
   end
 
+  if (RISE_AGES > LINE_BEATS || FIT_AGES > RISE_AGES) begin : g_bad_fit_ages
+    $error("slr_bottom_line: the start fit reads beats that are not in the line");
+  end
+
   // Decay of one bin with its steps to both neighbours
   typedef struct packed {
     logic [TABLE_W-1:0]             decay;
@@ -158,11 +162,13 @@ module slr_bottom_line
   assign line_start_cycle = gate_cycle_q;
 
   always_comb begin
-    line_start_sample[0][LANE_GREEN] = mfilt_line_sample;
-    line_start_sample[0][LANE_NIR]   = mfilt_line_nir;
+    line_start_sample.green[0] = mfilt_line_sample;
+    for (int age = 1; age <= RISE_AGES; age++) begin
+      line_start_sample.green[age] = beat_q[age-1].sample;
+    end
+    line_start_sample.nir[0] = mfilt_line_nir;
     for (int age = 1; age <= FIT_AGES; age++) begin
-      line_start_sample[age][LANE_GREEN] = beat_q[age-1].sample;
-      line_start_sample[age][LANE_NIR]   = nir_q[age-1];
+      line_start_sample.nir[age] = nir_q[age-1];
     end
   end
 

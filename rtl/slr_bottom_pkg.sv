@@ -21,17 +21,34 @@ package slr_bottom_pkg;
   localparam int unsigned TABLE_LATENCY       = 5;
   // verilog_format: on
 
+  // A green start under LEAD and PHASE is taken from the surface's rising
+  // edge, the quarter-level crossing of y(m) in bins m - 1 to m - 8, with
+  // its reference 4 bins after the crossing
+
+  // verilog_format: off
+  localparam int unsigned RISE_SHIFT      = 2;
+  localparam int unsigned RISE_SPAN       = 8;
+  localparam int unsigned RISE_REACH      = 4;
+  localparam int unsigned RISE_GAP_W      = $clog2(RISE_SPAN);
+  // verilog_format: on
+
+  // A start lies at most this many bins before its surface bin, k by rule 2
+  // and 7 + k - 4 from the earliest edge bin, m - 7
+  localparam int unsigned RISE_LEAD_BINS = RISE_SPAN - 1 + LEAD_MAX - RISE_REACH;
+  localparam int unsigned START_LEAD_BINS = (RISE_LEAD_BINS > LEAD_MAX) ? RISE_LEAD_BINS : LEAD_MAX;
+
   // The start bin lies at most this many bins before the bin whose pulse
   // decides it: a window of 32 bins, then the NIR wait and the lead, or the
   // offset shift, which holds the lead.
   localparam int unsigned START_REACH_BINS = SURF_WINDOW_MAX - 1 +
-      ((NIR_WAIT_BINS + LEAD_MAX > START_SHIFT_MAX) ? NIR_WAIT_BINS + LEAD_MAX : START_SHIFT_MAX);
+      ((NIR_WAIT_BINS + START_LEAD_BINS > START_SHIFT_MAX) ? NIR_WAIT_BINS + START_LEAD_BINS
+                                                           : START_SHIFT_MAX);
   localparam int unsigned START_REACH_BEATS = (START_REACH_BINS + BEAT_SAMPLES - 1) / BEAT_SAMPLES;
 
   // A lane's phase is formed at its own pulse, so the NIR wait does not
   // delay it
   localparam int unsigned PHASE_REACH_BINS = SURF_WINDOW_MAX - 1 +
-      ((LEAD_MAX > START_SHIFT_MAX) ? LEAD_MAX : START_SHIFT_MAX);
+      ((START_LEAD_BINS > START_SHIFT_MAX) ? START_LEAD_BINS : START_SHIFT_MAX);
   localparam int unsigned PHASE_REACH_BEATS = (PHASE_REACH_BINS + BEAT_SAMPLES - 1) / BEAT_SAMPLES;
 
   // --------------------------------------------------------------------------
@@ -52,13 +69,17 @@ package slr_bottom_pkg;
   // The start unit repeats the surface fit of both lanes from the line, so
   // the phase is known inside the blanking. The fit reads from bin m - 1, at
   // most the window and one bin before the decision bin, to the green tail
-  // bin, at most 31 bins after it.
+  // bin, at most 31 bins after it. The green lane also reads its rising
+  // edge, down to bin m - 8.
 
   // verilog_format: off
-  localparam int unsigned FIT_REACH_BEATS = SURF_WINDOW_MAX / BEAT_SAMPLES;
+  localparam int unsigned FIT_REACH_BEATS  = (SURF_WINDOW_MAX + BEAT_SAMPLES - 1) / BEAT_SAMPLES;
+  localparam int unsigned RISE_REACH_BEATS = (SURF_WINDOW_MAX - 1 + RISE_SPAN + BEAT_SAMPLES - 1)
+                                             / BEAT_SAMPLES;
   localparam int unsigned TAIL_REACH_BEATS = (BEAT_SAMPLES - 1 + (1 << TAIL_DISTANCE_W) - 1)
                                              / BEAT_SAMPLES;
   localparam int unsigned FIT_AGES         = SURF_START_LATENCY + FIT_REACH_BEATS;
+  localparam int unsigned RISE_AGES        = SURF_START_LATENCY + RISE_REACH_BEATS;
   localparam int unsigned FIT_STAGES       = 3;
   localparam int unsigned FIT_DIV_LATENCY  = FRAC_W + 1;
   localparam int unsigned PHASE_STAGES     = 2;
@@ -75,10 +96,17 @@ package slr_bottom_pkg;
   // present, and is moved by the phase in DECAY_STAGES more. The phase is
   // read in the second of them, PHASE_AGE at the latest.
 
+  // A start from the rising edge also waits for the edge search, which ends
+  // FIT_STAGES cycles after the green pulse. Near the gate end that is after
+  // the NIR wait.
+  localparam int unsigned RISE_START_BEATS = FIT_STAGES
+      + (SURF_WINDOW_MAX - 1 + RISE_LEAD_BINS + BEAT_SAMPLES - 1) / BEAT_SAMPLES;
+
   // verilog_format: off
   localparam int unsigned EVENT_AGE     = SURF_START_LATENCY;
   localparam int unsigned START_AGE     = SURF_START_LATENCY + START_EVENT_LATENCY
-                                          + START_REACH_BEATS;
+                                          + ((START_REACH_BEATS > RISE_START_BEATS)
+                                             ? START_REACH_BEATS : RISE_START_BEATS);
   localparam int unsigned PHASE_AGE     = SURF_START_LATENCY + PHASE_REACH_BEATS + PHASE_LATENCY;
   localparam int unsigned DECAY_STAGES  = 3;
   localparam int unsigned PHASE_READ_STAGE = 2;
@@ -246,8 +274,12 @@ package slr_bottom_pkg;
     logic [DEN_HALF_W-2:0]  den_half;
   } entry_t;
 
-  // Samples of both lanes at ages 0 to FIT_AGES, as the start fit reads them
-  typedef logic [FIT_AGES:0][NUM_LANES-1:0][BEAT_SAMPLES-1:0][FILT_W-1:0] fit_sample_t;
+  // Samples as the start fit reads them, green at ages 0 to RISE_AGES and
+  // NIR at ages 0 to FIT_AGES
+  typedef struct packed {
+    logic [RISE_AGES:0][BEAT_SAMPLES-1:0][FILT_W-1:0] green;
+    logic [FIT_AGES:0][BEAT_SAMPLES-1:0][FILT_W-1:0]  nir;
+  } fit_sample_t;
 
   // Sums of the start phase and their range tests, ahead of the clamp
   typedef struct packed {

@@ -12,6 +12,7 @@ module slr_bottom_start
     input  logic signed [   SHIFT_BINS_W-1:0]               regs_start_shift,
     input  logic signed [ ORIGIN_SHIFT_W-1:0]               regs_start_origin_shift,
     input  logic        [         LEAD_W-1:0]               regs_start_lead,
+    input  logic                                            regs_start_phase,
     input  logic        [        BLANK_W-1:0]               regs_start_blank,
     input  logic        [      NUM_LANES-1:0][OFFSET_W-1:0] regs_start_offset,
     input  logic        [  TAIL_WEIGHT_W-1:0]               regs_start_tail_weight,
@@ -41,6 +42,9 @@ module slr_bottom_start
   localparam logic signed [PHASE_SUM_W-1:0] POS_HIGH = PHASE_SUM_W'((1 << POS_W) - 1);
   localparam logic signed [PHASE_SUM_W-1:0] PHASE_HIGH = PHASE_SUM_W'(PHASE_LIMIT);
   localparam logic signed [PHASE_SUM_W-1:0] PHASE_LOW = -PHASE_SUM_W'(PHASE_LIMIT);
+  localparam int unsigned RISE_BIN_W = GATE_BIN_W + 1;
+  localparam int unsigned RISE_EXCESS_W = $clog2(RISE_REACH);
+  localparam logic [RISE_BIN_W-1:0] RISE_BIN_LAST = RISE_BIN_W'(GATE_SAMPLES - 1);
 
   if (TAIL_REACH_BEATS > SURF_START_LATENCY) begin : g_bad_tail_reach
     $error("slr_bottom_start: the green tail bin can arrive after the pulse");
@@ -52,6 +56,10 @@ module slr_bottom_start
 
   if (GREEN_FRAC_LIMIT != (1 << FRAC_W) - 1) begin : g_bad_green_limit
     $error("slr_bottom_start: the green fraction limit is the divider's saturation");
+  end
+
+  if (RISE_SPAN != 1 << RISE_GAP_W || RISE_REACH != 1 << RISE_EXCESS_W) begin : g_bad_rise
+    $error("slr_bottom_start: the edge span and reach must be powers of two");
   end
 
   // Fit of one lane, from its samples to the divider
@@ -75,10 +83,33 @@ module slr_bottom_start
     logic signed [PHASE_SUM_W-1:0]    origin;
   } fit_terms_t;
 
+  // Green rising edge, y(m - 2) to y(m - 8) beside the fit's y(m - 1) and
+  // y(m), and which of bins m - 1 to m - 8 lie in the gate
+  typedef struct packed {
+    logic [RISE_SPAN:2][FILT_W-1:0] level;
+    logic [RISE_SPAN:1]             in_gate;
+  } rise_samples_t;
+
+  // Edge bin e = m - gap with y(e), y(e - 1), h, and m + 4 - k
+  typedef struct packed {
+    logic                     found;
+    logic [RISE_GAP_W-1:0]    gap;
+    logic signed [FILT_W-1:0] high;
+    logic signed [FILT_W-1:0] low;
+    logic signed [FILT_W-1:0] level;
+    logic [RISE_BIN_W-1:0]    reach;
+  } rise_pick_t;
+
+  typedef struct packed {
+    logic                  found;
+    logic [GATE_BIN_W-1:0] bin;
+  } rise_start_t;
+
   // Phase offsets from the position base, for a position that is inside,
   // below and above its range
   typedef struct packed {
     logic                          use_fit;
+    logic                          rise;
     logic                          negative;
     logic [SURF_DIVIDEND_W-1:0]    dividend;
     logic [SURF_DIVISOR_W-1:0]     divisor;
@@ -111,6 +142,11 @@ module slr_bottom_start
   logic          [   ORIGIN_W-1:0]                 nir_origin;
   logic                                            take_nir;
   logic                                            take_green;
+  logic                                            green_wait;
+  logic                                            green_wait_q;
+  logic                                            green_ready;
+  logic                                            rise_mode;
+  logic                                            rise_ready_q;
 
   logic          [  NUM_LANES-1:0][  ORIGIN_W-1:0] lane_origin;
   logic          [  NUM_LANES-1:0]                 fit_valid_s1;
@@ -118,6 +154,12 @@ module slr_bottom_start
   logic          [  NUM_LANES-1:0]                 fit_valid_s3;
   fit_samples_t  [  NUM_LANES-1:0]                 fit_samples_next;
   fit_samples_t  [  NUM_LANES-1:0]                 fit_samples_s1;
+  rise_samples_t                                   rise_samples_next;
+  rise_samples_t                                   rise_samples_s1;
+  rise_pick_t                                      rise_pick_next;
+  rise_pick_t                                      rise_pick_s2;
+  rise_start_t                                     rise_start_next;
+  rise_start_t                                     rise_start_s3;
   fit_terms_t    [  NUM_LANES-1:0]                 fit_terms_next;
   fit_terms_t    [  NUM_LANES-1:0]                 fit_terms_s2;
   fit_operands_t [  NUM_LANES-1:0]                 fit_operands_next;
@@ -148,6 +190,9 @@ module slr_bottom_start
     green_decision = pulse[LANE_GREEN] ? pulse_decision[LANE_GREEN] : green_decision_q;
     green_start = (green_bin > GATE_BIN_W'(regs_start_lead))
                   ? green_bin - GATE_BIN_W'(regs_start_lead) : '0;
+    if (rise_mode && rise_start_s3.found) begin
+      green_start = rise_start_s3.bin;
+    end
 
     // NIR decisions up to 16 bins after the green one still take the NIR
     // lane, so the green start waits until those pulses are in.
@@ -155,10 +200,14 @@ module slr_bottom_start
     green_limit_beat = (green_wait_end > LIMIT_LAST) ? LAST_BEAT
                                                      : green_wait_end[GATE_BIN_W-1:SLOT_W];
 
+    // A start from the rising edge also waits for the edge search, which
+    // ends after the NIR wait when the green decision lies in the last 16
+    // bins. The wait is then held past the gate's last event.
+    green_wait = line_start_event_valid && line_start_event_beat >= green_limit_beat;
+    green_ready = !rise_mode || rise_ready_q;
     take_nir = pulse[LANE_NIR]
                && (!green_seen || LIMIT_W'(pulse_decision[LANE_NIR]) <= green_wait_end);
-    take_green = !take_nir && green_seen && line_start_event_valid
-                 && line_start_event_beat >= green_limit_beat;
+    take_green = !take_nir && green_seen && (green_wait || green_wait_q) && green_ready;
 
     // NIR surface moved into the green lane, and the phase origin k bins
     // after it from a second sum, so that no add follows the clamp. The
@@ -177,15 +226,20 @@ module slr_bottom_start
     end
   end
 
+  assign rise_mode = regs_start_phase && regs_start_lead != '0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       green_seen_q <= 1'b0;
+      green_wait_q <= 1'b0;
       found_q      <= 1'b0;
     end else if (line_start_gate) begin
       green_seen_q <= 1'b0;
+      green_wait_q <= 1'b0;
       found_q      <= 1'b0;
     end else begin
       green_seen_q <= green_seen;
+      green_wait_q <= green_wait_q || (green_seen && green_wait);
       found_q      <= found_q || take_nir || take_green;
     end
   end
@@ -228,9 +282,17 @@ module slr_bottom_start
     logic signed [FILT_W-1:0] value;
     age   = AGE_W'(cycle) - AGE_W'(bin[TAIL_BIN_W-1:SLOT_W]);
     value = '0;
-    for (int tap = 0; tap <= FIT_AGES; tap++) begin
-      if (age == AGE_W'(tap)) begin
-        value = signed'(sample[tap][lane][bin[SLOT_W-1:0]]);
+    if (lane == LANE_GREEN) begin
+      for (int tap = 0; tap <= RISE_AGES; tap++) begin
+        if (age == AGE_W'(tap)) begin
+          value = signed'(sample.green[tap][bin[SLOT_W-1:0]]);
+        end
+      end
+    end else begin
+      for (int tap = 0; tap <= FIT_AGES; tap++) begin
+        if (age == AGE_W'(tap)) begin
+          value = signed'(sample.nir[tap][bin[SLOT_W-1:0]]);
+        end
       end
     end
     return value;
@@ -284,6 +346,25 @@ module slr_bottom_start
     end
   end
 
+  // Green rising edge
+  always_comb begin
+    logic [TAIL_BIN_W-1:0] bin;
+    bin = TAIL_BIN_W'(pulse_bin[LANE_GREEN]);
+    for (int distance = 2; distance <= RISE_SPAN; distance++) begin
+      rise_samples_next.level[distance] =
+          line_sample(line_start_sample, line_start_cycle, LANE_GREEN, bin - TAIL_BIN_W'(distance));
+    end
+    for (int distance = 1; distance <= RISE_SPAN; distance++) begin
+      rise_samples_next.in_gate[distance] = pulse_bin[LANE_GREEN] >= GATE_BIN_W'(distance);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pulse[LANE_GREEN] && rise_mode) begin
+      rise_samples_s1 <= rise_samples_next;
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Stage 2: tail products, parabola terms, position base
   // --------------------------------------------------------------------------
@@ -317,6 +398,47 @@ module slr_bottom_start
     end
   end
 
+  // The crossing is the nearest of bins m - 1 to m - 8 in the gate with
+  // y <= h, picked one-hot, and the edge bin e lies one bin after it
+  always_comb begin
+    logic        [RISE_SPAN:0][FILT_W-1:0] level;
+    logic        [RISE_SPAN:1]             below;
+    logic        [RISE_SPAN:1]             pick;
+    logic                                  nearer;
+    logic signed [ FILT_W-1:0]             threshold;
+    level[0] = fit_samples_s1[LANE_GREEN].peak;
+    level[1] = fit_samples_s1[LANE_GREEN].left;
+    for (int distance = 2; distance <= RISE_SPAN; distance++) begin
+      level[distance] = rise_samples_s1.level[distance];
+    end
+    threshold = fit_samples_s1[LANE_GREEN].peak >>> RISE_SHIFT;
+
+    nearer = 1'b0;
+    for (int distance = 1; distance <= RISE_SPAN; distance++) begin
+      below[distance] = rise_samples_s1.in_gate[distance] && signed'(level[distance]) <= threshold;
+      pick[distance]  = below[distance] && !nearer;
+      nearer          = nearer || below[distance];
+    end
+
+    rise_pick_next = '0;
+    rise_pick_next.found = nearer;
+    rise_pick_next.level = threshold;
+    rise_pick_next.reach = RISE_BIN_W'(fit_samples_s1[LANE_GREEN].bin) + RISE_BIN_W'(RISE_REACH)
+                           - RISE_BIN_W'(regs_start_lead);
+    for (int distance = 1; distance <= RISE_SPAN; distance++) begin
+      rise_pick_next.gap  = rise_pick_next.gap | ({RISE_GAP_W{pick[distance]}}
+                                                  & RISE_GAP_W'(distance - 1));
+      rise_pick_next.high = rise_pick_next.high | ({FILT_W{pick[distance]}} & level[distance-1]);
+      rise_pick_next.low = rise_pick_next.low | ({FILT_W{pick[distance]}} & level[distance]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fit_valid_s1[LANE_GREEN] && rise_mode) begin
+      rise_pick_s2 <= rise_pick_next;
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Stage 3: divider operands and phase offsets
   // --------------------------------------------------------------------------
@@ -327,6 +449,9 @@ module slr_bottom_start
   // place, 4096, is a multiple of 256. A lane without a fit divides 0 by 0
   // and drops the quotient.
   always_comb begin
+    logic [   RISE_BIN_W-1:0] rise_sum;
+    logic                     rise_held;
+    logic [RISE_EXCESS_W-1:0] rise_excess;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       logic signed [SURF_NUM_W-1:0] tail_high;
       logic signed [SURF_NUM_W-1:0] tail_low;
@@ -337,6 +462,7 @@ module slr_bottom_start
       num = fit_terms_s2[lane].difference - tail_high - tail_low;
       num_negated = tail_high + tail_low - fit_terms_s2[lane].difference;
       fit_operands_next[lane].use_fit = fit_terms_s2[lane].inner && fit_terms_s2[lane].den_half > 0;
+      fit_operands_next[lane].rise = 1'b0;
       fit_operands_next[lane].negative = num < 0;
       fit_operands_next[lane].dividend = '0;
       fit_operands_next[lane].divisor = '0;
@@ -351,6 +477,31 @@ module slr_bottom_start
       fit_operands_next[lane].phase_low = -fit_terms_s2[lane].origin;
       fit_operands_next[lane].phase_high = POS_HIGH - fit_terms_s2[lane].origin;
     end
+
+    // Edge phase p = 256 (e + 4 - k - s) - phi, with floor(256 (y(e) - h) /
+    // (y(e) - y(e - 1))) from the divider and saturated at 255. Both
+    // differences are positive, because y(m) > 0 from the surface search.
+    // The base is 0 unless s is held at the gate's last bin.
+    rise_sum = rise_pick_s2.reach - RISE_BIN_W'(rise_pick_s2.gap);
+    rise_held = rise_sum > RISE_BIN_LAST;
+    rise_excess = RISE_EXCESS_W'(rise_sum - RISE_BIN_LAST);
+    rise_start_next.found = rise_mode && rise_pick_s2.found;
+    rise_start_next.bin = rise_held ? GATE_BIN_W'(GATE_SAMPLES - 1) : GATE_BIN_W'(rise_sum);
+    if (rise_start_next.found) begin
+      fit_operands_next[LANE_GREEN].use_fit = 1'b1;
+      fit_operands_next[LANE_GREEN].rise = 1'b1;
+      fit_operands_next[LANE_GREEN].negative = 1'b1;
+      fit_operands_next[LANE_GREEN].dividend = {
+        (FILT_W + 1)'((FILT_W + 1)'(rise_pick_s2.high) - (FILT_W + 1)'(rise_pick_s2.level)),
+        FRAC_W'(0)
+      };
+      fit_operands_next[LANE_GREEN].divisor = SURF_DIVISOR_W'(rise_pick_s2.high)
+                                              - SURF_DIVISOR_W'(rise_pick_s2.low);
+      fit_operands_next[LANE_GREEN].phase_base = '0;
+      if (rise_held) begin
+        fit_operands_next[LANE_GREEN].phase_base = PHASE_SUM_W'({rise_excess, FRAC_W'(0)});
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -358,6 +509,23 @@ module slr_bottom_start
       if (fit_valid_s2[lane]) begin
         fit_operands_s3[lane] <= fit_operands_next[lane];
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fit_valid_s2[LANE_GREEN]) begin
+      rise_start_s3 <= rise_start_next;
+    end
+  end
+
+  // The green start bin is ready once the green operands are
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rise_ready_q <= 1'b0;
+    end else if (line_start_gate) begin
+      rise_ready_q <= 1'b0;
+    end else if (fit_valid_s2[LANE_GREEN]) begin
+      rise_ready_q <= 1'b1;
     end
   end
 
@@ -419,8 +587,8 @@ module slr_bottom_start
       phase_sums_next[lane].phase      = phase_sum;
       phase_sums_next[lane].phase_low  = fit_operands_s3[lane].phase_low;
       phase_sums_next[lane].phase_high = fit_operands_s3[lane].phase_high;
-      phase_sums_next[lane].pos_low    = pos_sum < 0;
-      phase_sums_next[lane].pos_high   = pos_sum > POS_HIGH;
+      phase_sums_next[lane].pos_low    = !fit_operands_s3[lane].rise && pos_sum < 0;
+      phase_sums_next[lane].pos_high   = !fit_operands_s3[lane].rise && pos_sum > POS_HIGH;
     end
   end
 
