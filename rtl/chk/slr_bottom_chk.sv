@@ -55,7 +55,16 @@ module slr_bottom_chk
     input logic signed    [     RESID_W-1:0] cand_peak_resid,
     input logic                              cand_open,
     input logic                              cand_flush,
-    input logic                              cand_track_valid
+    input logic                              cand_track_valid,
+    input logic                              rise_found,
+    input logic           [  RISE_GAP_W-1:0] rise_gap,
+    input logic signed    [      FILT_W-1:0] rise_high,
+    input logic signed    [      FILT_W-1:0] rise_low,
+    input logic signed    [      FILT_W-1:0] rise_level,
+    input logic                              green_fit_valid,
+    input logic signed    [      FILT_W-1:0] green_peak,
+    input logic                              green_div_valid,
+    input logic           [      FRAC_W-1:0] green_div_quotient
 );
 
   localparam int unsigned CYCLE_W = 16;
@@ -82,6 +91,14 @@ module slr_bottom_chk
   int                             nir_start;
   int                             green_start;
   logic                           amp_check_q;
+  logic                           rise_mode;
+  logic                           rise_start;
+  int                             rise_edge;
+  int                             rise_bin;
+  longint                         rise_fraction;
+  logic   [     FRAC_W-1:0]       rise_fraction_q;
+  int                             rise_phase;
+  phase_t                         rise_phase_code;
 
   assign beat_index = mfilt_bottom_beat.first ? '0 : beat_count_q;
 
@@ -226,6 +243,24 @@ module slr_bottom_chk
     if (nir_start > GATE_SAMPLES - 1) nir_start = GATE_SAMPLES - 1;
     green_start = int'(seen_bin_q[LANE_GREEN]) - int'(lead);
     if (green_start < 0) green_start = 0;
+    // Rising-edge start, from the edge bin e = m - gap the start unit found
+    rise_mode  = line_phase_mode && lead != '0;
+    rise_start = rise_mode && rise_found;
+    rise_edge  = int'(seen_bin_q[LANE_GREEN]) - int'(rise_gap);
+    rise_bin   = rise_edge + int'(RISE_REACH) - int'(lead);
+    if (rise_bin > GATE_SAMPLES - 1) rise_bin = GATE_SAMPLES - 1;
+    rise_fraction = 0;
+    if (rise_high > rise_low) begin
+      rise_fraction = (256 * (longint'(rise_high) - longint'(rise_level)))
+                      / (longint'(rise_high) - longint'(rise_low));
+    end
+    if (rise_fraction > longint'(PHASE_LIMIT)) rise_fraction = longint'(PHASE_LIMIT);
+    rise_phase = 256 * (rise_edge + int'(RISE_REACH)) - int'(rise_fraction_q)
+                 - 256 * (int'(start_bin) + int'(lead));
+    if (rise_phase > int'(PHASE_LIMIT)) rise_phase = int'(PHASE_LIMIT);
+    if (rise_phase < -int'(PHASE_LIMIT)) rise_phase = -int'(PHASE_LIMIT);
+    rise_phase_code.negative = rise_phase < 0;
+    rise_phase_code.magnitude = FRAC_W'((rise_phase < 0) ? -rise_phase : rise_phase);
     shift_ok = int'(start_bin) >= ((start_low < 0) ? 0 : start_low)
                && int'(start_bin) <= ((start_high > GATE_SAMPLES - 1) ? GATE_SAMPLES - 1 : start_high)
                && int'(start_bin) == nir_start;
@@ -250,8 +285,34 @@ module slr_bottom_chk
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       start_found
   ) && start_lane == LANE_IDX_W'(LANE_GREEN) |-> seen_q[LANE_GREEN] && !nir_wins &&
-      int'(start_bin) == green_start)
+      int'(start_bin) == (rise_start ? rise_bin : green_start))
   else $error("slr_bottom: green start at bin %0d breaks the start rule", start_bin);
+
+  // The edge bin lies in the gate, and bin e - 1 is at or below h while
+  // bin e is above it
+  a_rise_crossing :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      start_found
+  ) && start_lane == LANE_IDX_W'(LANE_GREEN) &&
+      rise_start |-> rise_edge >= 1 && rise_low <= rise_level && rise_high > rise_level)
+  else $error("slr_bottom: edge bin %0d does not cross the quarter level", rise_edge);
+
+  // The surface search reports a surface above its threshold, which is
+  // never negative, and the edge divides by a step that this keeps positive
+  a_rise_surface_positive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      green_fit_valid && rise_mode |-> green_peak > 0)
+  else $error("slr_bottom: green surface level %0d under the rising-edge start", green_peak);
+
+  a_rise_fraction :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      green_div_valid && rise_mode && rise_found |-> longint'(green_div_quotient) == rise_fraction)
+  else
+    $error(
+        "slr_bottom: edge fraction %0d, the edge samples give %0d",
+        green_div_quotient,
+        rise_fraction
+    );
 
   a_green_not_early :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -306,11 +367,13 @@ module slr_bottom_chk
   else $error("slr_bottom: start phase differs from the phase of lane %0d", start_lane);
 
   // The start unit repeats the start lane's surface fit, so its phase is the
-  // one the surface result gives. The unit testbench forms that position
-  // only for gates with the phase mode on.
+  // one the surface result gives, unless the start comes from the rising
+  // edge. The unit testbench forms that position only for gates with the
+  // phase mode on.
   a_phase_matches_surface :
   assert property (@(posedge clk) disable iff (!rst_n)
-      surf_bottom_valid && line_phase_mode && start_found && start_phase_ready |->
+      surf_bottom_valid && line_phase_mode && start_found && start_phase_ready
+      && !(start_lane == LANE_IDX_W'(LANE_GREEN) && rise_start) |->
       start_phase == surface_phase_code)
   else
     $error(
@@ -318,6 +381,23 @@ module slr_bottom_chk
         start_phase.negative ? -int'(start_phase.magnitude) : int'(start_phase.magnitude),
         start_lane,
         surface_phase
+    );
+
+  always_ff @(posedge clk) begin
+    if (green_div_valid) begin
+      rise_fraction_q <= green_div_quotient;
+    end
+  end
+
+  a_rise_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      start_phase_ready
+  ) && start_lane == LANE_IDX_W'(LANE_GREEN) && rise_start |-> start_phase == rise_phase_code)
+  else
+    $error(
+        "slr_bottom: edge start phase %0d, expected %0d",
+        start_phase.negative ? -int'(start_phase.magnitude) : int'(start_phase.magnitude),
+        rise_phase
     );
 
   a_phase_sign :
@@ -474,6 +554,26 @@ module slr_bottom_chk
   cover property (@(posedge clk) disable iff (!rst_n)
       line_amp_take && line_amp_lead && start_phase.negative);
 
+  c_rise_start :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(
+      start_found
+  ) && start_lane == LANE_IDX_W'(LANE_GREEN) && rise_start);
+
+  c_rise_held :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(
+      start_found
+  ) && start_lane == LANE_IDX_W'(LANE_GREEN) && rise_start &&
+      rise_edge + int'(RISE_REACH) - int'(lead) > GATE_SAMPLES - 1);
+
+  // The edge search ends after the gate's last event has passed the start
+  // unit
+  c_rise_after_gate :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(
+      start_found
+  ) && start_lane == LANE_IDX_W'(LANE_GREEN) && rise_start && !$past(
+      mfilt_bottom_valid, SURF_START_LATENCY + 1
+  ));
+
   c_lead_green_start :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(
       start_found
@@ -499,7 +599,16 @@ bind slr_bottom slr_bottom_chk u_slr_bottom_chk (
     .line_amp_take(u_line.amp_move_take),
     .line_amp_lead(u_line.amp_lead),
     .line_start_sample(u_line.start_sample_q),
-    .line_lead_amp(u_line.lead_amp)
+    .line_lead_amp(u_line.lead_amp),
+    .rise_found(u_start.rise_start_s3.found),
+    .rise_gap(u_start.rise_pick_s2.gap),
+    .rise_high(u_start.rise_pick_s2.high),
+    .rise_low(u_start.rise_pick_s2.low),
+    .rise_level(u_start.rise_pick_s2.level),
+    .green_fit_valid(u_start.fit_valid_s1[slr_pkg::LANE_GREEN]),
+    .green_peak(u_start.fit_samples_s1[slr_pkg::LANE_GREEN].peak),
+    .green_div_valid(u_start.div_out_valid[slr_pkg::LANE_GREEN]),
+    .green_div_quotient(u_start.div_out_quotient[slr_pkg::LANE_GREEN])
 );
 
 /* verilator lint_on SYNCASYNCNET */
