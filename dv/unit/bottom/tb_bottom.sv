@@ -31,6 +31,10 @@ module tb_bottom;
   localparam int RANDOM_W = 2048;
   localparam int FILTER_LEAD = 11;
   localparam int FILTER_LAG = 12;
+  // Rising-edge start: bins searched below the surface and the reference's
+  // distance after the crossing
+  localparam int RISE_SPAN = 8;
+  localparam int RISE_REACH = 4;
   // Decay-table entries are unsigned Q1.15
   localparam longint DECAY_ONE = 32768;
   // Residuals below this come only from ratios above 1
@@ -138,6 +142,9 @@ module tb_bottom;
   // and -2 beyond the gate's last and first bins
   int           model_neighbour;
   bit           model_lead_cut;
+  // Rising-edge start: edge bin e, or -1 without one, and phi
+  int           model_rise_edge;
+  longint       model_rise_fraction;
 
   int           errors;
   int           gates_run;
@@ -188,6 +195,19 @@ module tb_bottom;
   int           stat_lead_held;
   int           stat_lead_green_low;
   int           stat_lead_negative;
+  int           stat_rise_lead      [        4];
+  int           stat_rise_gap       [RISE_SPAN];
+  int           stat_rise_phi_full;
+  int           stat_rise_flat;
+  int           stat_rise_far;
+  int           stat_rise_first_bin;
+  int           stat_rise_clipped;
+  int           stat_rise_held;
+  int           stat_rise_held_phi;
+  int           stat_rise_last_beat;
+  int           stat_rise_nir;
+  int           stat_rise_phase_off;
+  int           stat_rise_lead_off;
 
   // --------------------------------------------------------------------------
   // Arithmetic helpers
@@ -208,6 +228,11 @@ module tb_bottom;
   function automatic int rand_range(int low, int high);
     if (high <= low) return low;
     return low + int'($urandom_range(0, high - low));
+  endfunction
+
+  function automatic longint floor_div(longint value, longint divisor);
+    if (value >= 0) return value / divisor;
+    return -((-value + divisor - 1) / divisor);
   endfunction
 
   function automatic int offset_value(logic [OFFSET_W-1:0] offset);
@@ -336,6 +361,9 @@ module tb_bottom;
     longint         frac;
     longint         pos;
     longint         pos_start;
+    int             surface;
+    longint         level;
+    longint         fraction;
 
     result = '0;
     model_candidates = 0;
@@ -346,6 +374,8 @@ module tb_bottom;
     model_fit_wide = 1'b0;
     model_lead_cut = 1'b0;
     model_neighbour = 0;
+    model_rise_edge = -1;
+    model_rise_fraction = 0;
 
     // Start rule, k bins ahead of the surface
     lead = int'(gate_set.decay_mode.lead);
@@ -381,6 +411,38 @@ module tb_bottom;
           -255,
           255
       );
+    end
+
+    // A green start under LEAD and PHASE comes from the surface's rising
+    // edge when bins m - 1 down to max(0, m - 8) hold one at or below h =
+    // floor(y(m) / 4). The nearest such bin lies just before the edge bin e,
+    // which is crossed phi / 256 bin before e, and the start's reference
+    // lies 4 bins after the crossing.
+    if (model_start_lane == LANE_GREEN && lead > 0 && gate_set.decay_mode.phase) begin
+      surface = gate_bin[LANE_GREEN];
+      level   = floor_div(longint'(gate_y[surface]), 4);
+      for (int bin = surface - 1; bin >= 0 && bin >= surface - RISE_SPAN; bin--) begin
+        if (longint'(gate_y[bin]) <= level) begin
+          model_rise_edge = bin + 1;
+          break;
+        end
+      end
+      if (model_rise_edge >= 0) begin
+        fraction = floor_div(
+            256 * (longint'(gate_y[model_rise_edge]) - level),
+            longint'(gate_y[model_rise_edge]) - longint'(gate_y[model_rise_edge-1])
+        );
+        model_rise_fraction = (fraction > 255) ? 255 : fraction;
+        start = model_rise_edge + RISE_REACH - lead;
+        if (start > S - 1) start = S - 1;
+        model_start = start;
+        phase = clamp_long(
+            256 * longint'(model_rise_edge + RISE_REACH) - model_rise_fraction
+                           - 256 * longint'(start + lead),
+            -255,
+            255
+        );
+      end
     end
     model_phase = phase;
 
@@ -839,12 +901,59 @@ module tb_bottom;
     stat_water_clamp = water_clamp;
   endtask
 
+  // Starts from the rising edge and the starts beside them that keep the
+  // rule without it
+  task automatic count_rise();
+    int     lead;
+    bit     rise_mode;
+    int     surface;
+    longint level;
+    lead = int'(gate_set.decay_mode.lead);
+    rise_mode = lead > 0 && gate_set.decay_mode.phase;
+    surface = gate_bin[LANE_GREEN];
+    if (model_start_lane == LANE_GREEN && rise_mode) begin
+      if (model_rise_edge >= 0) begin
+        stat_rise_lead[lead]++;
+        stat_rise_gap[surface-model_rise_edge]++;
+        level = floor_div(longint'(gate_y[surface]), 4);
+        if (longint'(gate_y[model_rise_edge-1]) == level) stat_rise_phi_full++;
+        if (model_phase == 0) stat_rise_flat++;
+        if (model_rise_edge + RISE_REACH - lead > S - 1) begin
+          stat_rise_held++;
+          if (model_phase < 255) stat_rise_held_phi++;
+        end
+        if (gate_decision[LANE_GREEN] >= S - BEAT_SAMPLES) stat_rise_last_beat++;
+      end else if (surface == 0) begin
+        stat_rise_first_bin++;
+      end else if (surface < RISE_SPAN) begin
+        stat_rise_clipped++;
+      end else begin
+        stat_rise_far++;
+      end
+    end
+    if (model_start_lane == LANE_NIR && rise_mode && gate_has[LANE_GREEN]) stat_rise_nir++;
+    if (model_start_lane == LANE_GREEN && lead > 0 && !gate_set.decay_mode.phase) begin
+      stat_rise_phase_off++;
+    end
+    if (model_start_lane == LANE_GREEN && lead == 0 && gate_set.decay_mode.phase) begin
+      stat_rise_lead_off++;
+    end
+  endtask
+
   task automatic run_gate();
     bottom_result_t expected;
     int             due;
     bit             in_reset;
     bit             was_reset;
     int             reset_release;
+
+    // The surface search reports a surface only above its threshold, which
+    // is never negative. The rising-edge start relies on y(m) > 0, so gates
+    // that use it keep that.
+    if (gate_has[LANE_GREEN] && gate_set.decay_mode.phase && gate_set.decay_mode.lead != 0
+        && gate_y[gate_bin[LANE_GREEN]] < 1) begin
+      gate_y[gate_bin[LANE_GREEN]] = rand_range(1, 5000);
+    end
 
     // The phase reads the start lane's position, so it comes from the
     // samples as the surface unit computes it
@@ -887,6 +996,7 @@ module tb_bottom;
         if (gate_y[model_start] < 0 && model_amp > 0) stat_lead_negative++;
       end
     end
+    count_rise();
     count_mode_effect(expected);
     gates_run++;
     stat_step[gate_set.decay_step]++;
@@ -1644,7 +1754,9 @@ module tb_bottom;
         end
       endcase
       set_surface(lane, surface, surface + rand_range(0, 31));
-      add_lane_pulse(LANE_GREEN, center, amp, 1.2);
+      // A green surface rises over more than 8 bins here, so its start keeps
+      // the surface's position, as an NIR start does
+      add_lane_pulse(LANE_GREEN, center, amp, (lane == LANE_GREEN) ? 6.0 : 1.2);
       if (lane == LANE_NIR) add_lane_pulse(LANE_NIR, center, amp, 1.2);
       if (kind == 2 && surface > 0) gate_y[surface+1] = gate_y[surface-1];
       gate_pos[lane] = int'(lane_pos(lane));
@@ -1656,6 +1768,168 @@ module tb_bottom;
       end
 
       // Bins past the fit and past both neighbours of s
+      first_fill = ((model_start > surface) ? model_start : surface) + 2;
+      for (int bin = first_fill; bin < S; bin++) begin
+        int offset;
+        offset = bin - model_start;
+        if (offset <= blank) begin
+          gate_y[bin] = int'(decay_scaled(model_amp, moved_decay(offset, model_phase))) +
+              rand_range(0, 2 * level);
+        end else begin
+          gate_y[bin] = int'(decay_scaled(model_ref_amp, decay_at(offset, int'(gate_set.decay_step))
+                             )) + rand_range(-level, level / 2);
+        end
+      end
+      for (int bin = model_start + blank + 4; bin < S; bin += rand_range(12, 60)) begin
+        fill(bin, rand_range(1, 3), gate_y[bin] + rand_range(2 * level, 30 * level));
+      end
+      void'(model_gate());
+      gate_set.shallow_limit = 8'((model_merged > 0) ? model_merged - round % 2 : 0);
+      run_gate();
+    end
+  endtask
+
+  // Rising edge below the surface bin: y(m) = amplitude, the gap bins m - 1
+  // to m - gap above h, bin m - gap - 1 at or below h, and the bins before
+  // it on either side of h, so only the nearest crossing is the edge. The
+  // crossing bin lies exactly at h (phi 255), a little below it, far below
+  // it, or far below with the edge bin just above h (phi 0). A gap of
+  // RISE_SPAN leaves every bin searched above h.
+  task automatic rise_edge(input int surface, input int amp, input int gap, input int crossing);
+    int level;
+    level = amp / 4;
+    gate_y[surface] = amp;
+    for (int distance = 1; distance <= gap && surface - distance >= 0; distance++) begin
+      gate_y[surface-distance] = level + 1 + int'(longint'(amp - level - 1)
+          * (gap + 1 - distance) / (gap + 1)) - rand_range(0, amp / (8 * (gap + 1)));
+      if (gate_y[surface-distance] <= level) gate_y[surface-distance] = level + 1;
+    end
+    if (surface - gap - 1 >= 0 && gap < RISE_SPAN) begin
+      case (crossing)
+        0: gate_y[surface-gap-1] = level;
+        1: gate_y[surface-gap-1] = level - rand_range(1, amp / 4);
+        2: gate_y[surface-gap-1] = level - rand_range(amp, 2 * amp);
+        default: begin
+          gate_y[surface-gap-1] = level - rand_range(300, amp);
+          if (gap > 0) gate_y[surface-gap] = level + 1;
+        end
+      endcase
+    end
+    for (int bin = surface - gap - 2; bin >= 0 && bin >= surface - RISE_SPAN - 4; bin--) begin
+      gate_y[bin] = ($urandom_range(0, 1) == 0) ? rand_range(-level, level) :
+          rand_range(level + 1, amp);
+    end
+  endtask
+
+  // Green starts from the rising edge: every gap from e = m to the last bin
+  // searched, at each lead, with phi at its limit and at 0, s held at the
+  // gate's last bin, decisions in the last beat, whose edge search ends
+  // after the gate's last event, and the earliest start the line must
+  // hold. Beside them the fallbacks (an edge longer than 8 bins, the gate
+  // start inside the search, a surface in bin 0) and the starts that keep
+  // the old rule (an NIR start, PHASE 0, LEAD 0). The blanking follows the
+  // table's decay of the model's amplitude, so the merged width shows A and
+  // E.
+  task automatic test_rise_start();
+    // S - m, gap and lead of starts held at S - 1, and of one that is S - 1
+    // without the hold
+    int held[6][3] = '{'{1, 0, 1}, '{1, 0, 3}, '{2, 1, 2}, '{2, 0, 1}, '{3, 0, 1}, '{1, 1, 1}};
+    load_table(TABLE_RANDOM, 1);
+    for (int round = 0; round < 84; round++) begin
+      int surface;
+      int decision;
+      int gap;
+      int amp;
+      int level;
+      int blank;
+      int first_fill;
+      int lane;
+      new_gate();
+      gate_set.decay_mode.phase = 1'b1;
+      gate_set.decay_mode.ref_level = $urandom_range(0, 1) == 1;
+      gate_set.decay_mode.lead = LEAD_W'(1 + round % LEAD_MAX);
+      gate_set.lane_offset[LANE_NIR] = gate_set.lane_offset[LANE_GREEN];
+      level = rand_range(50, 400);
+      flat_threshold(level);
+      blank = rand_range(2, 20);
+      gate_set.bot_blank = BLANK_W'(blank);
+      amp = rand_range(20000, 3_000_000);
+      lane = LANE_GREEN;
+      gap = (round / LEAD_MAX) % RISE_SPAN;
+      surface = rand_range(RISE_SPAN + 6, S - 100);
+      decision = -1;
+      if (round >= 48) begin
+        case ((round - 48) / 3)
+          // Edge longer than the search
+          0: gap = RISE_SPAN;
+          // The gate start inside the search, with and without a crossing at
+          // bin 0, and a surface in bin 0
+          1: begin
+            surface = rand_range(1, RISE_SPAN - 1);
+            gap = surface;
+          end
+          2: begin
+            surface = rand_range(1, RISE_SPAN - 1);
+            gap = surface - 1;
+            // A green offset that takes the surface position below 0, which
+            // the edge phase does not read
+            if (round % 3 == 0) begin
+              surface = rand_range(1, 2);
+              gap = surface - 1;
+              gate_set.lane_offset[LANE_GREEN] = OFFSET_W'(-256 * surface - rand_range(1, 300));
+            end
+          end
+          3: begin
+            surface = 0;
+            gap = 0;
+          end
+          // s held at S - 1
+          4, 5: begin
+            surface = S - held[round-60][0];
+            gap = held[round-60][1];
+            gate_set.decay_mode.lead = LEAD_W'(held[round-60][2]);
+            decision = S - 1;
+          end
+          // Decisions in the last beat, the edge search ending after the
+          // gate's last event, and the longest reach from such a decision
+          6: begin
+            decision = S - 1 - rand_range(0, BEAT_SAMPLES - 1);
+            surface = decision - rand_range(0, 20);
+            gap = rand_range(0, RISE_SPAN - 1);
+          end
+          7: begin
+            decision = S - BEAT_SAMPLES + (round % BEAT_SAMPLES);
+            surface = decision - WINDOW_SPAN;
+            gap = RISE_SPAN - 1;
+            gate_set.decay_mode.lead = LEAD_W'(LEAD_MAX);
+          end
+          // The earliest start, taken at the end of the NIR wait from a
+          // decision in the first bin of its beat
+          8: begin
+            decision = BEAT_SAMPLES * rand_range(20, BEATS - 20);
+            surface = decision - WINDOW_SPAN;
+            gap = RISE_SPAN - 1;
+            gate_set.decay_mode.lead = LEAD_W'(LEAD_MAX);
+          end
+          // An NIR start, PHASE 0 and LEAD 0 keep the old rule
+          9: lane = LANE_NIR;
+          10: gate_set.decay_mode.phase = 1'b0;
+          default: gate_set.decay_mode.lead = '0;
+        endcase
+      end
+      if (decision < 0) decision = surface + rand_range(0, 31);
+      rise_edge(surface, amp, gap, (round + round / (LEAD_MAX * RISE_SPAN)) % 4);
+      set_surface(LANE_GREEN, surface, decision);
+      if (lane == LANE_NIR) begin
+        set_surface(LANE_NIR, surface + rand_range(-2, 2), decision + rand_range(-8, 16));
+        add_lane_pulse(LANE_NIR, real'(gate_bin[LANE_NIR]) + real'(rand_range(-45, 45)) / 100.0,
+                       amp, 1.2);
+      end
+      gate_pos[LANE_GREEN] = int'(lane_pos(LANE_GREEN));
+      if (lane == LANE_NIR) gate_pos[LANE_NIR] = int'(lane_pos(LANE_NIR));
+      void'(model_gate());
+
+      // Bins past the surface's neighbour and past both neighbours of s
       first_fill = ((model_start > surface) ? model_start : surface) + 2;
       for (int bin = first_fill; bin < S; bin++) begin
         int offset;
@@ -1779,9 +2053,11 @@ module tb_bottom;
 
   initial begin
     int random_gates;
+    int rise_gap_missing;
     logic [31:0] unused_data;
 
     errors = 0;
+    rise_gap_missing = 0;
     if (!$value$plusargs("gates=%d", random_gates)) random_gates = 60;
 
     rst_n = 1'b0;
@@ -1815,6 +2091,7 @@ module tb_bottom;
     test_phase_timing();
     test_full_scale_decay();
     test_lead_amplitude();
+    test_rise_start();
 
     for (int index = 0; index < random_gates; index++) begin
       if (index % 15 == 0) begin
@@ -1867,6 +2144,21 @@ module tb_bottom;
     $display(
         "tb_bottom: lead amplitude moved %0d, above 0 from y(s) < 0 %0d, %0d amplitudes checked",
         stat_lead_moved, stat_lead_negative, amps_checked);
+    $display("tb_bottom: rising-edge start at lead 1 %0d, 2 %0d, 3 %0d", stat_rise_lead[1],
+             stat_rise_lead[2], stat_rise_lead[3]);
+    $display("tb_bottom: rising-edge gap m - e of 0 to 7: %0d %0d %0d %0d %0d %0d %0d %0d",
+             stat_rise_gap[0], stat_rise_gap[1], stat_rise_gap[2], stat_rise_gap[3],
+             stat_rise_gap[4], stat_rise_gap[5], stat_rise_gap[6], stat_rise_gap[7]);
+    $display("tb_bottom: rising edge with phi 255 %0d, p = 0 %0d, s held %0d, %0d of them %s",
+             stat_rise_phi_full, stat_rise_flat, stat_rise_held, stat_rise_held_phi, "below 255");
+    $display("tb_bottom: rising edge from a decision in the last beat %0d", stat_rise_last_beat);
+    $display("tb_bottom: no rising edge in 8 bins %0d, in the bins to the gate start %0d, %s %0d",
+             stat_rise_far, stat_rise_clipped, "surface bin 0", stat_rise_first_bin);
+    $display("tb_bottom: old start rule with an NIR start %0d, PHASE 0 %0d, LEAD 0 %0d",
+             stat_rise_nir, stat_rise_phase_off, stat_rise_lead_off);
+    for (int gap = 0; gap < RISE_SPAN; gap++) begin
+      if (stat_rise_gap[gap] == 0) rise_gap_missing++;
+    end
     if (stat_found == 0 || stat_no_bottom == 0 || stat_no_start == 0 || stat_nir == 0
         || stat_green == 0 || stat_start_edge == 0 || stat_shallow == 0 || stat_overflow == 0 || stat_edge == 0
         || stat_resets == 0 || stat_step[0] == 0 || stat_step[1] == 0 || stat_step[2] == 0
@@ -1881,7 +2173,12 @@ module tb_bottom;
         || stat_lead[3] == 0 || stat_lead_held == 0 || stat_lead_green_low == 0
         || stat_lead_next == 0 || stat_lead_previous == 0 || stat_lead_flat == 0
         || stat_lead_gate_low == 0 || stat_lead_gate_high == 0 || stat_lead_moved == 0
-        || stat_lead_negative == 0
+        || stat_lead_negative == 0 || stat_rise_lead[1] == 0 || stat_rise_lead[2] == 0
+        || stat_rise_lead[3] == 0 || rise_gap_missing != 0
+        || stat_rise_phi_full == 0 || stat_rise_flat == 0 || stat_rise_held == 0
+        || stat_rise_held_phi == 0 || stat_rise_last_beat == 0 || stat_rise_far == 0
+        || stat_rise_clipped == 0 || stat_rise_first_bin == 0 || stat_rise_nir == 0
+        || stat_rise_phase_off == 0 || stat_rise_lead_off == 0
         || (S - BEAT_SAMPLES < 2 ** BLANK_W - 1 && stat_phase_gate_end == 0)) begin
       errors++;
       $error("tb_bottom: a case of the test did not occur");
