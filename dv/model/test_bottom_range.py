@@ -759,9 +759,19 @@ def test_decay_mode_from_copy():
 # ------------------------------------------------------------------------------
 # Decay modes: start ahead of the surface (DECAY_MODE.LEAD)
 # ------------------------------------------------------------------------------
-# Green lane shared by the lead checks: a rising edge y(17..21) = 500, 1000,
-# 3000, 8000, 9000, zero elsewhere in a gate of 64 bins, BOT_BLANK 4.
+# Lane of the NIR-start and gate-end checks: y(17..21) = 500, 1000, 3000,
+# 8000, 9000, zero elsewhere in a gate of 64 bins, BOT_BLANK 4.
 EDGE = {17: 500, 18: 1000, 19: 3000, 20: 8000, 21: 9000}
+
+# Green surface of the green-start checks at m = 20, y(20) = 8000, so
+# h = floor(8000 / 4) = 2000. Searching down from bin 19: 7700, 6600, 4800 and
+# 2800 lie above h, and y(15) = 1000 is the first at or below it, so e = 16 and
+# phi = min(255, floor(256 (2800 - 2000) / (2800 - 1000))) = floor(113.78) = 113.
+# The crossing lies at 16 - 113/256, and the reference 4 bins later at
+# 20 - 113/256, before the surface bin.
+RISE = {14: 400, 15: 1000, 16: 2800, 17: 4800, 18: 6600, 19: 7700, 20: 8000,
+        21: 7600, 22: 6400, 23: 4600, 24: 2800}
+RISE_GREEN = LaneSurface(True, start=17, peak=20, position=5200)
 
 
 def lead_search(lead, green=NONE, nir=NONE, phase=True, ref=False, green_offset=0,
@@ -774,70 +784,170 @@ def lead_search(lead, green=NONE, nir=NONE, phase=True, ref=False, green_offset=
     return bottom.search(y, flat_gain(gate), NOISE, settings, decay, green, nir)
 
 
+def edge_search(values, peak, lead=1, position=None):
+    """Green start at bin peak with PHASE 1 in a gate of 64 bins."""
+    if position is None:
+        position = 256 * peak
+    green = LaneSurface(True, start=max(0, peak - 3), peak=peak, position=position)
+    return lead_search(lead, green=green, values=values)
+
+
+def start_of(result):
+    return (result.start, result.phase, result.start_amp, result.edge_bin,
+            result.edge_fraction)
+
+
 def test_lead_green_start():
-    # m_green = 20, k = 1: s = max(0, 20 - 1) = 19.
-    # pos = 5200: p = 5200 - 256 (19 + 1) - 0 = 80 > 0, neighbour y(20):
-    # A = max(0, 3000 + floor(80 (8000 - 3000) / 256)) = 3000 + floor(1562.5) = 4562.
-    green = LaneSurface(True, start=17, peak=20, position=5200)
-    result = lead_search(1, green=green)
-    assert (result.start_lane, result.start, result.lead) == ("green", 19, 1)
-    assert result.phase == 80 and result.start_amp == 4562
-    # A_r = A with REF 0
-    assert result.reference_amp == 4562
-    assert " k=1 " in result.describe()
-    # k = 2: s = 18, p = 5200 - 5120 = 80, neighbour y(19):
-    # A = 1000 + floor(80 (3000 - 1000) / 256) = 1000 + floor(625) = 1625.
-    result = lead_search(2, green=green)
-    assert (result.start, result.phase, result.start_amp) == (18, 80, 1625)
-    # k = 0 keeps s = m_green = 20, p = 5200 - 5120 = 80 and A = y(20) = 8000.
-    result = lead_search(0, green=green)
-    assert (result.start, result.phase, result.start_amp) == (20, 80, 8000)
+    # k = 1: s = min(16 + 4 - 1, 63) = 19, p = clamp(256 x 20 - 113 - 256 x 20)
+    # = -113, neighbour y(18): A = 7700 + floor(113 (6600 - 7700) / 256)
+    # = 7700 + floor(-485.55) = 7214. The rule of the surface bin would have
+    # given p = 5200 - 256 x 20 = 80.
+    result = lead_search(1, green=RISE_GREEN, values=RISE)
+    assert (result.start_lane, result.lead) == ("green", 1)
+    assert start_of(result) == (19, -113, 7214, 16, 113)
+    # A_r = A with REF 0, and the water path is measured from the green
+    # surface's own position
+    assert result.reference_amp == 7214 and result.start_position == 5200
+    assert " k=1 " in result.describe() and " e=16 phi=113 " in result.describe()
+    # k = 2: s = 18, p = 256 x 20 - 113 - 256 x 20 = -113, neighbour y(17):
+    # A = 6600 + floor(113 (4800 - 6600) / 256) = 6600 + floor(-794.53) = 5805.
+    result = lead_search(2, green=RISE_GREEN, values=RISE)
+    assert start_of(result) == (18, -113, 5805, 16, 113)
+    # k = 3: s = 17, neighbour y(16):
+    # A = 4800 + floor(113 (2800 - 4800) / 256) = 4800 + floor(-882.81) = 3917.
+    result = lead_search(3, green=RISE_GREEN, values=RISE)
+    assert start_of(result) == (17, -113, 3917, 16, 113)
+    # The surface's sub-bin position moves neither s nor p: pos = 4900 gives
+    # the same start, and pos_start = 4900.
+    green = LaneSurface(True, start=17, peak=20, position=4900)
+    result = lead_search(1, green=green, values=RISE)
+    assert start_of(result) == (19, -113, 7214, 16, 113) and result.start_position == 4900
+
+
+def test_lead_green_start_unchanged():
+    # k = 0 keeps rule 2: s = m_green = 20, p = 5200 - 256 x 20 = 80, A = y(20) = 8000.
+    result = lead_search(0, green=RISE_GREEN, values=RISE)
+    assert start_of(result) == (20, 80, 8000, None, 0)
+    assert " e=" not in result.describe()
+    # PHASE 0 with k = 1 keeps rule 2: s = 19, p = 80 in the trace, A = y(19) = 7700.
+    result = lead_search(1, green=RISE_GREEN, values=RISE, phase=False)
+    assert start_of(result) == (19, 80, 7700, None, 0)
+    # REF alone with k = 1 is PHASE 0 as well: A = y(19) = 7700, and
+    # A_r = y(19 + 4) = y(23) = 4600.
+    result = lead_search(1, green=RISE_GREEN, values=RISE, phase=False, ref=True)
+    assert start_of(result) == (19, 80, 7700, None, 0) and result.reference_amp == 4600
+
+
+def test_lead_edge_search():
+    # Each lane below: green surface at m with k = 1 and PHASE 1 unless noted,
+    # h = floor(y(m) / 4).
+
+    # Crossing at m - 1: m = 20, h = 250, y(19) = 200 <= 250, so e = m = 20,
+    # phi = floor(256 (1000 - 250) / (1000 - 200)) = 240. s = 23, p = -240,
+    # A = 300 + floor(240 (600 - 300) / 256) = 300 + floor(281.25) = 581.
+    result = edge_search({19: 200, 20: 1000, 21: 900, 22: 600, 23: 300}, 20)
+    assert start_of(result) == (23, -240, 581, 20, 240)
+
+    # Crossing at m - 8: y(19..13) = 800 down to 300 lie above 250 and
+    # y(12) = 100 does not, so e = 13, phi = floor(256 (300 - 250) / (300 - 100))
+    # = 64. s = 16, p = -64, A = 500 + floor(64 (400 - 500) / 256) = 475.
+    slope = {13: 300, 14: 350, 15: 400, 16: 500, 17: 600, 18: 700, 19: 800, 20: 1000}
+    result = edge_search({**slope, 12: 100}, 20)
+    assert start_of(result) == (16, -64, 475, 13, 64)
+
+    # The ninth bin is not searched: y(12) = 260 lies above h and y(11) = 100
+    # is at m - 9, so rule 2 applies. s = 19, pos = 5200 gives p = 80, and
+    # A = 800 + floor(80 (1000 - 800) / 256) = 800 + floor(62.5) = 862.
+    result = edge_search({**slope, 11: 100, 12: 260}, 20, position=5200)
+    assert start_of(result) == (19, 80, 862, None, 0)
+
+    # y(e - 1) exactly h: y(20) = 1004, h = 251, y(19) = 600 lies above it and
+    # y(18) = 251 does not, so e = 19 and phi = min(255, floor(256 x 349 / 349))
+    # = min(255, 256) = 255. s = 22, p = -255,
+    # A = 700 + floor(255 (900 - 700) / 256) = 700 + floor(199.22) = 899.
+    level = {17: 100, 18: 251, 19: 600, 21: 900, 22: 700}
+    result = edge_search({**level, 20: 1004}, 20)
+    assert start_of(result) == (22, -255, 899, 19, 255)
+    # y(20) = 1003 gives h = floor(250.75) = 250, so y(18) = 251 lies above it
+    # and y(17) = 100 is the crossing: e = 18, phi = floor(256 / 151) = 1,
+    # s = 21, p = -1, A = 900 + floor(1 (1003 - 900) / 256) = 900.
+    result = edge_search({**level, 20: 1003}, 20)
+    assert start_of(result) == (21, -1, 900, 18, 1)
+
+    # Surface bin 0: no bin lies before it, so rule 2 applies. s = max(0, -1)
+    # = 0, pos = 100 gives p = 100 - 256 = -156, and y(-1) lies outside the
+    # gate, so A = y(0) = 1000.
+    result = edge_search({0: 1000, 1: 800, 2: 500}, 0, position=100)
+    assert start_of(result) == (0, -156, 1000, None, 0)
+
+    # Surface bin 1: bin 0 alone is searched. y(0) = 100 <= 250 gives e = 1,
+    # phi = floor(256 x 750 / 900) = floor(213.33) = 213. k = 1: s = 4,
+    # p = -213, A = 400 + floor(213 (700 - 400) / 256) = 400 + floor(249.61) = 649.
+    # k = 3: s = 2, A = 900 + floor(213 (1000 - 900) / 256) = 900 + 83 = 983.
+    first = {1: 1000, 2: 900, 3: 700, 4: 400}
+    assert start_of(edge_search({**first, 0: 100}, 1)) == (4, -213, 649, 1, 213)
+    assert start_of(edge_search({**first, 0: 100}, 1, lead=3)) == (2, -213, 983, 1, 213)
+    # y(0) = 300 lies above h: rule 2, s = 0, pos = 300 gives p = 300 - 256 = 44,
+    # A = 300 + floor(44 (1000 - 300) / 256) = 300 + floor(120.31) = 420.
+    result = edge_search({**first, 0: 300}, 1, position=300)
+    assert start_of(result) == (0, 44, 420, None, 0)
+
+    # s held at S - 1: m = 63, y(62) = 100 <= 250, e = 63, phi = 213 as above.
+    # k = 1: e + 4 - k = 66 is held at 63, p = 256 x 67 - 213 - 256 x 64 = 555,
+    # held at 255. k = 3: s = min(64, 63) = 63, p = 256 x 67 - 213 - 256 x 66 = 43.
+    # y(64) lies outside the gate, so A = y(63) = 1000 in both.
+    last = {62: 100, 63: 1000}
+    assert start_of(edge_search(last, 63)) == (63, 255, 1000, 63, 213)
+    assert start_of(edge_search(last, 63, lead=3)) == (63, 43, 1000, 63, 213)
+
+
+def test_lead_start_lanes():
+    # NIR start over the same green lane, offsets 0, k = 1, PHASE 1: rule 1 is
+    # unchanged. s = 20 + 0 - 1 = 19, pos_start = 5200 gives p = 80, and
+    # A = 7700 + floor(80 (8000 - 7700) / 256) = 7700 + floor(93.75) = 7793.
+    # Both decision bins are 20 (window 4 from b0 = 17).
+    nir = LaneSurface(True, start=17, peak=20, position=5200)
+    result = lead_search(1, green=RISE_GREEN, nir=nir, values=RISE)
+    assert result.start_lane == "nir" and start_of(result) == (19, 80, 7793, None, 0)
+    # An NIR surface decided more than 16 bins after the green one gives a
+    # green start: d_nir = 40 + 3 = 43 > 20 + 16. The start is the edge's.
+    nir = LaneSurface(True, start=40, peak=42, position=10800)
+    result = lead_search(1, green=RISE_GREEN, nir=nir, values=RISE)
+    assert result.start_lane == "green" and start_of(result) == (19, -113, 7214, 16, 113)
+    assert result.start_position == 5200
 
 
 def test_lead_amplitude_phases():
-    # p < 0: m_green = 20, k = 1, pos = 5000: s = 19, p = 5000 - 5120 = -120,
-    # neighbour y(18): A = 3000 + floor(120 (1000 - 3000) / 256)
-    # = 3000 + floor(-937.5) = 2062.
-    green = LaneSurface(True, start=17, peak=20, position=5000)
-    result = lead_search(1, green=green)
-    assert (result.start, result.phase, result.start_amp) == (19, -120, 2062)
-    assert result.reference_amp == 2062
-    # p = 0: pos = 5120, A = y(19) = 3000.
-    green = LaneSurface(True, start=17, peak=20, position=5120)
-    result = lead_search(1, green=green)
-    assert (result.start, result.phase, result.start_amp) == (19, 0, 3000)
-    # PHASE 0 with k = 1 and p = 80 in the trace: A = y(19) = 3000.
-    green = LaneSurface(True, start=17, peak=20, position=5200)
-    result = lead_search(1, green=green, phase=False)
-    assert (result.start, result.phase, result.start_amp) == (19, 80, 3000)
-    # p held at -255: pos = 4700, p = 4700 - 5120 = -420 -> -255,
-    # A = 3000 + floor(255 (1000 - 3000) / 256) = 3000 + floor(-1992.19) = 1007.
-    green = LaneSurface(True, start=17, peak=20, position=4700)
-    result = lead_search(1, green=green)
-    assert (result.phase, result.start_amp) == (-255, 1007)
-    # A falling edge that would take A below 0 is held at 0: y(18) = -4000,
-    # p = -120: 3000 + floor(120 (-4000 - 3000) / 256) = 3000 - 3282 = -282 -> 0.
-    green = LaneSurface(True, start=17, peak=20, position=5000)
-    result = lead_search(1, green=green, values={**EDGE, 18: -4000})
-    assert result.start_amp == 0
+    # phi = 0: m = 20, h = 250, y(19) = 251 lies above it and y(18) = -10 does
+    # not, e = 19, phi = floor(256 x 1 / 261) = 0. s = 22 and p = 0, so
+    # A = y(22) = 700 with no neighbour.
+    result = edge_search({18: -10, 19: 251, 20: 1000, 21: 900, 22: 700}, 20)
+    assert start_of(result) == (22, 0, 700, 19, 0)
+    # A held at 0: y(18) = 100 gives e = 19, phi = floor(256 x 350 / 500)
+    # = floor(179.2) = 179, s = 22, p = -179,
+    # A = -3000 + floor(179 (-2000 + 3000) / 256) = -3000 + 699 = -2301 -> 0.
+    result = edge_search({18: 100, 19: 600, 20: 1000, 21: -2000, 22: -3000}, 20)
+    assert start_of(result) == (22, -179, 0, 19, 179)
+    # p > 0 comes only from s held at S - 1 (test_lead_edge_search), where
+    # bin s + 1 lies outside the gate and A = y(S - 1).
 
 
 def test_lead_residual():
-    # m_green = 20, k = 1, pos = 5200 as in test_lead_green_start: s = 19,
-    # p = 80, A = 4562. D(0) = 32768, D(1) = 16384, D(2..) = 0, PHASE 1:
-    # E(0) = 32768, E(1) = 16384 + floor(80 (32768 - 16384) / 256) = 21504,
-    # E(2) = 0 + floor(80 (16384 - 0) / 256) = 5120, E(3) = E(4) = 0.
-    # r(19) = 3000 - 4562 = -1562
-    # r(20) = 8000 - floor(4562 x 21504 / 32768) = 8000 - floor(2993.8) = 5007
-    # r(21) = 9000 - floor(4562 x 5120 / 32768) = 9000 - floor(712.8) = 8288
-    # Blanking s to s + 4 = 19 to 23, one bin earlier than with k = 0.
+    # RISE with k = 1 as in test_lead_green_start: s = 19, p = -113, A = 7214.
+    # D(0) = 32768, D(1) = 16384, D(2..) = 0, PHASE 1, p < 0:
+    # E(0) = 32768, E(1) = 16384 + floor(113 (0 - 16384) / 256) = 16384 - 7232
+    # = 9152, E(2) = E(3) = 0, and E(4) = D(4) = 0 (D(5) taken as D(4)).
+    # r(19) = 7700 - floor(7214 x 32768 / 32768) = 486
+    # r(20) = 8000 - floor(7214 x 9152 / 32768) = 8000 - floor(2014.85) = 5986
+    # r(21..23) = y = 7600, 6400, 4600, and past the blanking r(24) = y(24) = 2800.
+    # Blanking 19 to 23: bins 20 to 23 lie above thr_b 100, merged 4 > 3.
     table = zero_decay()
     table[:2] = [32768, 16384]
-    green = LaneSurface(True, start=17, peak=20, position=5200)
-    result = lead_search(1, green=green, table=table)
-    assert result.moved.tolist() == [32768, 21504, 5120, 0, 0]
-    assert result.residual[19:24].tolist() == [-1562, 5007, 8288, 0, 0]
-    assert result.merged == 2 and result.shallow is False
+    result = lead_search(1, green=RISE_GREEN, values=RISE, table=table)
+    assert result.moved.tolist() == [32768, 9152, 0, 0, 0]
+    assert result.residual[19:25].tolist() == [486, 5986, 7600, 6400, 4600, 2800]
+    assert result.residual[18] == 0
+    assert result.merged == 4 and result.shallow is True
 
 
 def test_lead_nir_start():
@@ -849,6 +959,7 @@ def test_lead_nir_start():
     result = lead_search(2, nir=nir, green_offset=-40, nir_offset=128)
     assert (result.start_lane, result.start, result.lead) == ("nir", 19, 2)
     assert (result.phase, result.start_amp, result.reference_amp) == (-136, 1937, 1937)
+    assert result.edge_bin is None
     # REF 1 with BOT_BLANK 4: A_r = max(0, y(19 + 4)) = y(23) = 0, A is unchanged
     result = lead_search(2, nir=nir, green_offset=-40, nir_offset=128, ref=True)
     assert (result.start_amp, result.reference_amp) == (1937, 0)
@@ -873,13 +984,16 @@ def test_lead_nir_hold():
 
 
 def test_lead_gate_ends():
-    # Green start at m_green = 1 with k = 3: s = max(0, 1 - 3) = 0. pos = 300:
-    # p = 300 - 256 (0 + 3) = -468 -> -255. The neighbour y(-1) lies outside
-    # the gate, so y(0) is taken: A = 700 + floor(255 (700 - 700) / 256) = 700.
+    # Green start at m_green = 1 with k = 3. h = floor(900 / 4) = 225 and
+    # y(0) = 700 lies above it, so the start keeps rule 2: s = max(0, 1 - 3)
+    # = 0. pos = 300: p = 300 - 256 (0 + 3) = -468 -> -255. The neighbour
+    # y(-1) lies outside the gate, so y(0) is taken:
+    # A = 700 + floor(255 (700 - 700) / 256) = 700.
     values = {0: 700, 1: 900, 2: 600}
     green = LaneSurface(True, start=0, peak=1, position=300)
     result = lead_search(3, green=green, values=values)
     assert (result.start, result.phase, result.start_amp) == (0, -255, 700)
+    assert result.edge_bin is None
     # NIR start at m_nir = 2, offsets 0, k = 3: s = 2 + 0 - 3 = -1, within
     # 2 +- 16, then held at 0. pos = 600: p = 600 - 768 = -168, A = y(0) = 700.
     nir = LaneSurface(True, start=0, peak=2, position=600)
@@ -896,25 +1010,46 @@ def test_lead_gate_ends():
 
 def test_lead_decay_table():
     # The table procedure takes s, A and p as the search does. LEAD 1 with
-    # PHASE, BOT_BLANK 3, m_green = 10, pos = 2624: s = 9, p = 2624 - 2560 = 64,
-    # A = 6000 + floor(64 (10000 - 6000) / 256) = 7000. Blanked ratios over A:
-    # 6000 / 7000 at j = 0 and 10000 / 7000 at j = 1.
-    shape = {8: 2000, 9: 6000, 10: 10000, 11: 5000, 12: 4500, 13: 1000, 14: 800}
+    # PHASE, BOT_BLANK 3, m_green = 10, y(10) = 10000, h = 2500. Bins 9, 8
+    # and 7 lie above h and y(6) = 1500 does not: e = 7,
+    # phi = floor(256 (3000 - 2500) / (3000 - 1500)) = floor(85.33) = 85.
+    # s = 7 + 4 - 1 = 10, p = -85, A = 10000 + floor(85 (7500 - 10000) / 256)
+    # = 10000 + floor(-830.08) = 9169. Blanked ratios over A at j = 0 to 3:
+    # 10000, 8000, 5000 and 2500 over 9169. The surface's position moves none
+    # of them: pos 2624 and 2432 give the same ratios at p = -85.
+    shape = {5: 500, 6: 1500, 7: 3000, 8: 5000, 9: 7500, 10: 10000, 11: 8000, 12: 5000,
+             13: 2500, 14: 1000, 15: 400}
     mode = 2 | 1 << 8
-    envelope = collected_envelope(mode, shape, 2624)
-    assert envelope.returns == 1 and envelope.left_out == 0
-    assert {phase for _, phase in envelope.moved} == {64}
-    assert abs(envelope.moved[(0, 64)] - 6000 / 7000) < 1e-12
-    assert abs(envelope.moved[(1, 64)] - 10000 / 7000) < 1e-12
-    # The search with that table subtracts the whole return: no residual above 0
+    for position in (2624, 2432):
+        envelope = collected_envelope(mode, shape, position)
+        assert envelope.returns == 1 and envelope.left_out == 0
+        assert {phase for _, phase in envelope.moved} == {-85}
+        for offset, level in enumerate((10000, 8000, 5000, 2500)):
+            assert abs(envelope.moved[(offset, -85)] - level / 9169) < 1e-12
+    # The search with that table subtracts the whole return. Offset 0 is not
+    # moved, D(0) = ceil(32768 x 10000 / 9169) = ceil(35737.81) = 35738, and
+    # r(10) = 10000 - floor(9169 x 35738 / 32768) = 10000 - floor(10000.05) = 0.
     table = envelope.table(0)
+    assert table[0] == 35738
     gate = 1024
     y = lane(gate, shape)
-    green = LaneSurface(True, start=8, peak=10, position=2624)
+    green = LaneSurface(True, start=8, peak=10, position=2432)
     settings = BottomSettings(blank=3, factor=FACTOR, window=8, phase=True, lead=1)
     result = bottom.search(y, flat_gain(gate), NOISE, settings, table, green, NONE)
-    assert (result.start, result.phase, result.start_amp) == (9, 64, 7000)
-    assert (result.residual[9:] <= 0).all()
+    assert start_of(result) == (10, -85, 9169, 7, 85)
+    assert result.residual[10] == 0
+    assert (result.residual[10:14] <= 0).all() and (result.residual[10:] <= 0).all()
+    assert result.merged == 0
+
+    # An edge longer than 8 bins keeps rule 2 in the procedure as well:
+    # y(9) down to y(2) lie above h = 2500, so s = 9, pos = 2624 gives
+    # p = 2624 - 256 x 10 = 64 and A = 8000 + floor(64 (10000 - 8000) / 256) = 8500.
+    long_edge = {1: 1000, 2: 2600, 3: 2700, 4: 2800, 5: 3000, 6: 3500, 7: 4500, 8: 6000,
+                 9: 8000, 10: 10000, 11: 5000, 12: 2000}
+    envelope = collected_envelope(mode, long_edge, 2624)
+    assert {phase for _, phase in envelope.moved} == {64}
+    assert abs(envelope.moved[(0, 64)] - 8000 / 8500) < 1e-12
+    assert abs(envelope.moved[(1, 64)] - 10000 / 8500) < 1e-12
 
 
 # ------------------------------------------------------------------------------
