@@ -199,9 +199,13 @@ reconfig_defaults_*  Every setting read after the initial reset and again after
                      where the generator stops unless a record depends on it.
 decay_lead_*         DECAY_MODE.LEAD 1 to 3 with each combination of REF and
                      PHASE, committed while idle, on NIR and green starts in
-                     mid-gate and at the gate's first bins. The generator
-                     stops unless the model shows a green start, a start held
-                     at bin 0, an NIR start held at *m*\ :sub:`nir` − 16, an
+                     mid-gate and at the gate's first bins. The generator stops
+                     unless the model shows a green start, a green start under
+                     LEAD and PHASE taken from the surface's rising edge
+                     (mid-gate) and one that falls back to max(0, *m* − *k*)
+                     because none of the 8 bins before the surface lies at or
+                     below a quarter of its level (at bin 2), a start held at
+                     bin 0, an NIR start held at *m*\ :sub:`nir` − 16, an
                      interpolated *A* at *p* < 0 and at *p* > 0, and for each
                      LEAD a record that differs from LEAD 0.
 invalid_*            ``adc_valid`` low in baseline windows and gates

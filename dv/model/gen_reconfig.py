@@ -1936,6 +1936,25 @@ def case_reconfig_defaults(build, name, seed):
 # ------------------------------------------------------------------------------
 # decay_lead: LEAD 1 to 3 with the REF and PHASE bits
 # ------------------------------------------------------------------------------
+def edge_start(shot, found, lanes, search, gate):
+    """Kind of a green start under LEAD and PHASE: from the surface's rising
+    edge, or by rule 2 when none of the 8 bins before the surface bin lies at
+    or below a quarter of its level."""
+    y = lanes["green_y"]
+    peak = lanes["green"].peak
+    level = int(y[peak]) // 4
+    below = [b for b in range(peak - 1, max(0, peak - 8) - 1, -1) if int(y[b]) <= level]
+    if not below:
+        require(found.edge_bin is None and found.start == max(0, peak - search.lead),
+                f"seq {shot.seq}: green start without an edge not by rule 2")
+        return "green start without an edge"
+    edge = below[0] + 1
+    require(found.edge_bin == edge, f"seq {shot.seq}: edge bin {found.edge_bin}, not {edge}")
+    require(found.start == min(edge + 4 - search.lead, gate - 1),
+            f"seq {shot.seq}: start {found.start} not 4 bins after the edge")
+    return "green start from the edge"
+
+
 def case_decay_lead(build, name, seed):
     large = build == "large"
     scn = Traffic(name, build, 80000, seed)
@@ -1969,7 +1988,9 @@ def case_decay_lead(build, name, seed):
     # Each group: NIR and green surfaces mid-gate, a green surface alone 20
     # bins later at the other of two sub-bin positions, which alternate from
     # group to group, and surfaces at the gate's first bins, green alone and
-    # with the NIR lane, all over backscatter and a bottom
+    # with the NIR lane, all over backscatter and a bottom. Under LEAD and
+    # PHASE the green surface alone mid-gate starts from its rising edge, and
+    # the one at bin 2 has no bin before it low enough and keeps rule 2.
     triggers = {}
     for number, (mode, lane_offset) in enumerate(groups):
         result = scn.placement()
@@ -2015,7 +2036,13 @@ def case_decay_lead(build, name, seed):
                     seen.add("green start")
                     if green.peak - k < 0 and found.start == 0:
                         seen.add("start held at 0")
+                    if k > 0 and search.phase:
+                        seen.add(edge_start(shot, found, lanes, search, gate))
+                    else:
+                        require(found.edge_bin is None,
+                                f"seq {shot.seq}: edge without LEAD and PHASE")
                 else:
+                    require(found.edge_bin is None, f"seq {shot.seq}: NIR start from an edge")
                     shift = (search.offset_nir - search.offset_green + 128) // 256
                     if nir.peak + shift - k < 0 and found.start == 0:
                         seen.add("start held at 0")
@@ -2034,7 +2061,8 @@ def case_decay_lead(build, name, seed):
                 plain[regs.DECAY_MODE] = mode & ~regs.DECAY_MODE_LEAD
                 if record_key(found) != bottom_key(shot, plain, gain, decay):
                     sensitive.add(k)
-        wanted = {"green start", "start held at 0", "NIR hold", "A from p > 0", "A from p < 0"}
+        wanted = {"green start", "green start from the edge", "green start without an edge",
+                  "start held at 0", "NIR hold", "A from p > 0", "A from p < 0"}
         require(wanted <= seen, f"missing {sorted(wanted - seen)}")
         require(sensitive == {1, 2, 3}, f"records depend on LEAD only at k {sorted(sensitive)}")
     return complete(scn, checks)
