@@ -25,6 +25,7 @@ from pathlib import Path
 
 import numpy as np
 
+import bottom
 import calibration
 import casefile
 import dsp
@@ -241,6 +242,18 @@ ABOVE_ONE_SCENE = dict(MERGED_SCENE, depth=((1.0, (metres(32.0), metres(80.0))),
 NEAR_SCENE = dict(MERGED_SCENE, depth=((1.0, (metres(1.5), metres(2.0))),),
                   bottom_counts=(126.5, 200.0))
 
+# Merged water under a green start: the scenes above with the NIR lane
+# enabled but without a return, so that every start is the green surface's
+# and, under LEAD with PHASE, is taken from its rising edge. The decay table
+# is made from green starts alone. The strongest green return is the one of
+# MERGED_WINDOW, whose rule gives w - 1 >= 9.6 (large) and 8.5 (small) and so
+# the same windows once the NIR surface is gone.
+GREEN_SCENE = dict(MERGED_SCENE, surface_over_bottom=(3.0, 0.0))
+GREEN_NEAR_SCENE = dict(NEAR_SCENE, surface_over_bottom=(3.0, 0.0))
+GREEN_WINDOW = MERGED_WINDOW
+GREEN_LARGE = dict(AIRCRAFT, window=GREEN_WINDOW["large"])
+GREEN_SMALL = dict(DRONE, window=GREEN_WINDOW["small"])
+
 PLANS = {
     "bottom_accuracy_large": Plan(
         seed=50101, water=COASTAL, segments=(Segment(1, 40, (18.0, 34.0)),),
@@ -320,7 +333,41 @@ PLANS = {
     "bottom_decay_above_one_small": Plan(
         seed=51102, water=STRONG, segments=(Segment(1, 40, None),), bottom_share=0.5,
         **MERGED_SMALL, **ABOVE_ONE_SCENE),
+    "bottom_merged_green_large": Plan(
+        seed=51301, water=MERGED, segments=(Segment(1, 40, None),), bottom_share=1.0,
+        **GREEN_LARGE, **GREEN_SCENE),
+    "bottom_merged_green_small": Plan(
+        seed=51302, water=MERGED, segments=(Segment(1, 40, None),), bottom_share=1.0,
+        **GREEN_SMALL, **GREEN_SCENE),
+    "bottom_merged_green_near_large": Plan(
+        seed=51401, water=MERGED, segments=(Segment(1, 40, None),), bottom_share=1.0,
+        **GREEN_LARGE, **GREEN_NEAR_SCENE),
+    "bottom_merged_green_near_small": Plan(
+        seed=51402, water=MERGED, segments=(Segment(1, 40, None),), bottom_share=1.0,
+        **GREEN_SMALL, **GREEN_NEAR_SCENE),
+    "bottom_empty_long_green_large": Plan(
+        seed=51501, water=LONG, segments=(Segment(1, 20, None),), bottom_share=0.0,
+        **GREEN_LARGE, **GREEN_SCENE),
+    "bottom_empty_long_green_small": Plan(
+        seed=51502, water=LONG, segments=(Segment(1, 20, None),), bottom_share=0.0,
+        **GREEN_SMALL, **GREEN_SCENE),
+    "bottom_empty_strong_green_large": Plan(
+        seed=51601, water=STRONG, segments=(Segment(1, 20, None),), bottom_share=0.0,
+        **GREEN_LARGE, **GREEN_SCENE),
+    "bottom_empty_strong_green_small": Plan(
+        seed=51602, water=STRONG, segments=(Segment(1, 20, None),), bottom_share=0.0,
+        **GREEN_SMALL, **GREEN_SCENE),
 }
+
+
+def green_start(plan):
+    """The plan's NIR lane carries no return, so every start is green."""
+    return plan.surface_over_bottom is not None and plan.surface_over_bottom[1] == 0.0
+
+
+def truth_lane(plan):
+    """Reporting lane of the plan's surfaces."""
+    return "green" if green_start(plan) else plan.lane
 
 
 # ------------------------------------------------------------------------------
@@ -332,6 +379,7 @@ class Setup:
     gain: np.ndarray
     decay: np.ndarray
     lag: float
+    starts: dict = None     # start lanes of the decay calibration's returns
 
 
 def channel_sigma(channel):
@@ -381,7 +429,7 @@ def settings_for(plan):
     if plan.window is not None:
         values[regs.SURF_WINDOW] = plan.window
     setup = Setup(values, surface.table, None, surface.lag)
-    setup.decay = decay_table(plan, instrument, setup)
+    setup.decay, setup.starts = decay_table(plan, instrument, setup)
     return setup
 
 
@@ -480,6 +528,9 @@ def decay_table(plan, instrument, setup):
     lengths, of the plan's surface levels (clipped ones included), at the
     plan's surface positions and PHASES sub-bin phases, single and summed,
     through the model's own arithmetic. The ratios are raised by DECAY_MARGIN.
+    Returns the table and the count of returns by start: NIR, green from the
+    rising edge and green otherwise. A plan without an NIR return must give
+    green starts only.
     """
     figures = FIGURES[plan.build]
     copy_ = calibration.settings_copy(setup.values, plan.build)
@@ -490,6 +541,7 @@ def decay_table(plan, instrument, setup):
     summed = any(s.shots > 1 for s in plan.segments)
     spreads = [[0.0]] + ([list((np.arange(PHASES) + 0.5) / PHASES - 0.5)] if summed else [])
     rise = plan.water.rise
+    starts = dict(nir=0, edge=0, green=0)
 
     for green, nir in surface_levels(plan, instrument):
         for level in volume_levels(plan, instrument, green):
@@ -509,7 +561,17 @@ def decay_table(plan, instrument, setup):
                             if not ratios.add(lanes):
                                 raise AssertionError(f"no surface in the {plan.water.name}"
                                                      f" calibration")
-    return ratios.table(DECAY_STEP, DECAY_MARGIN)
+                            lane, _, _, _, edge = bottom.start_point(
+                                lanes["green_y"], lanes["green"], lanes["nir"], ratios.search,
+                                figures.gate)
+                            if lane == bottom.LANE_NIR:
+                                starts["nir"] += 1
+                            else:
+                                starts["edge" if edge is not None else "green"] += 1
+    if green_start(plan) and starts["nir"]:
+        raise AssertionError(f"{starts['nir']} NIR starts in the {plan.water.name} calibration"
+                             f" without an NIR return")
+    return ratios.table(DECAY_STEP, DECAY_MARGIN), starts
 
 
 # ------------------------------------------------------------------------------
@@ -771,12 +833,14 @@ def build_case(name, plan):
 # Checks of the model's records against the case intent
 # ------------------------------------------------------------------------------
 def check(name, plan, result, sequences):
-    check_sequences(name, plan.shots, result, sequences, FORBIDDEN, nir_surface=True)
+    check_sequences(name, plan.shots, result, sequences, FORBIDDEN, truth_lane(plan))
 
 
-def check_sequences(name, shots, result, sequences, forbidden, nir_surface):
+def check_sequences(name, shots, result, sequences, forbidden, surface_lane=None):
     """Record order and sequence structure, no forbidden flag and, with
-    nir_surface, every surface from the NIR lane."""
+    surface_lane "nir", every surface from the NIR lane. With "green" no
+    record carries an NIR surface and every bottom search starts from the
+    green lane."""
     if result.warnings:
         raise AssertionError(f"{name}: " + "; ".join(result.warnings))
     if len(result.records) != shots:
@@ -793,8 +857,13 @@ def check_sequences(name, shots, result, sequences, forbidden, nir_surface):
             bad = [n for n in forbidden if flags & FLAG[n]]
             if bad:
                 raise AssertionError(f"{where}: flagged {'|'.join(bad)}")
-            if nir_surface and not flags & FLAG["SURF_NIR"]:
+            if surface_lane == "nir" and not flags & FLAG["SURF_NIR"]:
                 raise AssertionError(f"{where}: the surface is not the NIR lane's")
+            if surface_lane == "green":
+                if flags & FLAG["SURF_NIR"]:
+                    raise AssertionError(f"{where}: an NIR surface in a lane without a return")
+                if shot.bottom is None or shot.bottom.start_lane != bottom.LANE_GREEN:
+                    raise AssertionError(f"{where}: the bottom search does not start green")
             final = k == sequence.shots - 1
             if fields["K"] != k or bool(flags & FLAG["FINAL"]) != final:
                 raise AssertionError(f"{where}: K {fields['K']} for shot {k} of {sequence.shots}")
@@ -846,12 +915,12 @@ def truth_lines(plan, rendered, sequences, gates):
     """One line per record: a shot's own truth, or the mean of a sum's shots."""
     instrument = INSTRUMENTS[plan.build]
     figures = FIGURES[plan.build]
-    nir = [instrument.nir]
+    lane = instrument.green if truth_lane(plan) == "green" else [instrument.nir]
     lines = []
     for index, sequence, members, truths, firsts, gain in record_shots(sequences, rendered,
                                                                        gates):
-        tokens = []
-        if any(t.surface_clipped[instrument.nir] for t in truths):
+        tokens = ["NIR_EMPTY"] if green_start(plan) else []
+        if any(t.surface_clipped[c] for t in truths for c in lane):
             tokens.append("SURF_CLIPPED")
         if len(members) > 1:
             tokens.append("SUM")
@@ -859,7 +928,7 @@ def truth_lines(plan, rendered, sequences, gates):
                 tokens.append("WEAK")
         first = truths[0]
         surf_range = float(np.mean([t.surface_range for t in truths]))
-        surf_snr = gen_accuracy.lane_snr(first, nir, instrument, plan.weights) + gain
+        surf_snr = gen_accuracy.lane_snr(first, lane, instrument, plan.weights) + gain
         if first.bottom_range is None:
             tokens.append("NO_BOTTOM")
             line = Line(index, surf_range, surf_snr, None, None, tokens)
@@ -904,16 +973,28 @@ def settings_text(values):
     ]
 
 
+# Truth header lines on the SNR and the surface flags, by reporting lane
+SNR_TEXT = dict(
+    nir=("# of the return over the standard deviation of the noise floor, in dB, on the NIR\n"
+         "# lane for the surface and the green lane for the bottom (weighted channel sums),"),
+    green=("# of the return over the standard deviation of the noise floor, in dB, on the\n"
+           "# green lane for the surface and the bottom (weighted channel sums),"))
+SURFACE_TEXT = dict(
+    nir="#   SURF_CLIPPED  the NIR surface is clipped",
+    green=("#   NIR_EMPTY     the NIR channel is enabled and has no return\n"
+           "#   SURF_CLIPPED  the green surface is clipped"))
+
+
 def write_truth(folder, plan, setup, lines):
     values = setup.values
+    lane = truth_lane(plan)
     text = [
         f"# {HEADER}",
         "# Float64 truth of every record. Ranges are in samples from the true outgoing",
         "# pulse, the mean over its shots for an N-shot record. SNR is the noise-free peak",
-        "# of the return over the standard deviation of the noise floor, in dB, on the NIR",
-        "# lane for the surface and the green lane for the bottom (weighted channel sums),",
+        SNR_TEXT[lane],
         "# plus 10 log10(N) for an N-shot record. FLAGS:",
-        "#   SURF_CLIPPED  the NIR surface is clipped",
+        SURFACE_TEXT[lane],
         "#   NO_BOTTOM     no bottom in the water",
         "#   SHALLOW       water under 1.5 m",
         f"#   GATE_END      bottom peak within {STRADDLE:g} bins of the gate's last bin",
@@ -928,7 +1009,7 @@ def write_truth(folder, plan, setup, lines):
     for line in lines:
         bottom_text = ("- -" if line.bot_range is None
                        else f"{line.bot_range:.9f} {line.bot_snr:.3f}")
-        text.append(f"{line.seq} {line.surf_range:.9f} {line.surf_snr:.3f} {plan.lane}"
+        text.append(f"{line.seq} {line.surf_range:.9f} {line.surf_snr:.3f} {truth_lane(plan)}"
                     f" {bottom_text} {'|'.join(line.tokens) if line.tokens else '-'}")
     (Path(folder) / "truth.txt").write_text("\n".join(text) + "\n")
 
@@ -936,13 +1017,33 @@ def write_truth(folder, plan, setup, lines):
 # ------------------------------------------------------------------------------
 # Main
 # ------------------------------------------------------------------------------
+def start_text(starts):
+    return f"{starts['nir']} NIR, {starts['edge']} green on the edge, {starts['green']} green"
+
+
+def record_starts(result):
+    """Count of the records' bottom starts by kind, as Setup.starts."""
+    starts = dict(nir=0, edge=0, green=0)
+    for _, _, shot in result.records:
+        found = shot.bottom
+        if found is None or found.start_lane is None:
+            continue
+        if found.start_lane == bottom.LANE_NIR:
+            starts["nir"] += 1
+        else:
+            starts["edge" if found.edge_bin is not None else "green"] += 1
+    return starts
+
+
 def describe(name, plan, setup):
     values = setup.values
     decay = setup.decay
     return (f"{name}: water {plan.water.name}, BOT_FACTOR {values[regs.BOT_FACTOR]},"
             f" BOT_BLANK {plan.blank}, SHALLOW_LIMIT {plan.shallow_limit}, DECAY_MODE"
-            f" {plan.decay_mode}, decay entries 0/{plan.blank + 1}/64/128"
-            f" {decay[0]}/{decay[plan.blank + 1]}/{decay[64]}/{decay[128]}")
+            f" {plan.decay_mode}, SURF_WINDOW {values.get(regs.SURF_WINDOW)}, decay entries"
+            f" 0/{plan.blank + 1}/64/128"
+            f" {decay[0]}/{decay[plan.blank + 1]}/{decay[64]}/{decay[128]},"
+            f" table starts {start_text(setup.starts)}")
 
 
 def write(args, name, plan):
@@ -961,8 +1062,9 @@ def write(args, name, plan):
     casefile.write_case(case, result, folder)
     write_truth(folder, plan, setup, lines)
     size = sum(p.stat().st_size for p in folder.iterdir()) / 1e6
-    print(f"{describe(name, plan, setup)}; {len(result.records)} records,"
-          f" {case.cycles} cycles, {size:.2f} MB, {time.time() - started:.1f} s")
+    print(f"{describe(name, plan, setup)}; {len(result.records)} records (starts"
+          f" {start_text(record_starts(result))}), {case.cycles} cycles, {size:.2f} MB,"
+          f" {time.time() - started:.1f} s")
 
 
 def main():
