@@ -105,6 +105,7 @@ class Job:
     set: str
     plan: Plan
     condition: str          # "nir", "nir_off" or "nir_empty"
+    surface_lane: str = None    # lane that every record's surface must come from
 
 
 def full_scale_snr(build, lane, weights):
@@ -323,6 +324,41 @@ def merged_scene_jobs(build, kind, seed, cases):
             for number, plan in plans]
 
 
+# Merged water under a green start: the two scenes above with the NIR lane
+# enabled and without a return, in cases of 40 records, and records without
+# a bottom in the long and the strong water. The window follows from the
+# strongest green return of them all and must be the one of the committed
+# green cases.
+GREEN_SCENES = dict(far=gen_bottom.GREEN_SCENE, near=gen_bottom.GREEN_NEAR_SCENE)
+
+
+def green_jobs(build, seed, far, near, empty):
+    scene = AIRCRAFT if build == "large" else DRONE
+    plans = []
+    number = 0
+    for kind, cases in (("far", far), ("near", near)):
+        for case in range(1, cases + 1):
+            number += 1
+            plans.append((f"set_bottom_merged_green_{kind}_{build}_{case}",
+                          f"set_bottom_merged_green_{kind}_{build}",
+                          Plan(seed=seed + number, water=gen_bottom.MERGED,
+                               segments=(Segment(1, 40, None),), bottom_share=1.0,
+                               **scene, **GREEN_SCENES[kind])))
+    for water in MERGED_EMPTY:
+        number += 1
+        plans.append((f"set_bottom_empty_green_{build}_{water.name}",
+                      f"set_bottom_empty_green_{build}",
+                      Plan(seed=seed + number, water=water,
+                           segments=(Segment(1, empty, None),), bottom_share=0.0,
+                           **scene, **gen_bottom.GREEN_SCENE)))
+    window = merged_window([plan for _, _, plan in plans])
+    if window != gen_bottom.GREEN_WINDOW[build]:
+        raise AssertionError(f"green sets of the {build} build: SURF_WINDOW {window} by the rule,"
+                             f" {gen_bottom.GREEN_WINDOW[build]} in the committed cases")
+    return [Job(name, set_name, replace(plan, window=window), "nir_empty", surface_lane="green")
+            for name, set_name, plan in plans]
+
+
 def weak_jobs(build, seed, cases, sequences):
     if build == "large":
         shots, snr, scene = 64, (2.0, 6.0), AIRCRAFT
@@ -352,6 +388,8 @@ JOBS = (surface_jobs("large", "nir", 61100) + surface_jobs("small", "nir", 61200
         + merged_scene_jobs("small", "far", 67400, cases=12)
         + merged_scene_jobs("large", "near", 67100, cases=16)
         + merged_scene_jobs("small", "near", 67200, cases=16)
+        + green_jobs("large", 68100, far=12, near=16, empty=50)
+        + green_jobs("small", 68200, far=12, near=16, empty=50)
         + weak_jobs("large", 63100, cases=10, sequences=3)
         + weak_jobs("small", 63200, cases=3, sequences=10))
 PLANS = {job.name: job for job in JOBS}
@@ -361,11 +399,11 @@ PLANS = {job.name: job for job in JOBS}
 # Checks of the model's records against the case intent
 # ------------------------------------------------------------------------------
 def check(job, result, sequences):
-    """Record order, sequence structure and flags of a broken scenario only.
-    Detection results are never checked here, so that no case is chosen by
-    its outcome."""
+    """Record order, sequence structure, flags of a broken scenario and the
+    surface lane of the green-start sets only. Detection results are never
+    checked here, so that no case is chosen by its outcome."""
     gen_bottom.check_sequences(job.name, job.plan.shots, result, sequences, FORBIDDEN,
-                               nir_surface=False)
+                               job.surface_lane)
 
 
 # ------------------------------------------------------------------------------
