@@ -44,12 +44,21 @@ BOTTOM_CASES = ["bottom_accuracy_large", "bottom_accuracy_small", "bottom_weak_n
                 "bottom_merged_small", "bottom_merged_near_large", "bottom_merged_near_small",
                 "bottom_empty_long_large", "bottom_empty_long_small",
                 "bottom_empty_strong_large", "bottom_empty_strong_small",
-                "bottom_decay_above_one_large", "bottom_decay_above_one_small"]
-# Sets whose SHALLOW rate is also given per band of water path
+                "bottom_decay_above_one_large", "bottom_decay_above_one_small",
+                "bottom_merged_green_large", "bottom_merged_green_small",
+                "bottom_merged_green_near_large", "bottom_merged_green_near_small",
+                "bottom_empty_long_green_large", "bottom_empty_long_green_small",
+                "bottom_empty_strong_green_large", "bottom_empty_strong_green_small"]
+# Sets and cases whose SHALLOW rate is also given per band of water path and
+# of bottom SNR
 PATH_SETS = ["set_bottom_shallow_large", "set_bottom_shallow_small", "set_bottom_merged_large",
              "set_bottom_merged_small", "set_bottom_merged_far_large",
              "set_bottom_merged_far_small", "set_bottom_merged_near_large",
-             "set_bottom_merged_near_small"]
+             "set_bottom_merged_near_small", "set_bottom_merged_green_far_large",
+             "set_bottom_merged_green_far_small", "set_bottom_merged_green_near_large",
+             "set_bottom_merged_green_near_small", "bottom_merged_green_large",
+             "bottom_merged_green_small", "bottom_merged_green_near_large",
+             "bottom_merged_green_near_small"]
 
 
 @dataclass

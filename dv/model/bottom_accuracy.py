@@ -50,8 +50,10 @@ SHALLOW_DEPTH = 1.5
 SAMPLES_PER_METRE = 2.0 * 1.34 * 1.536e9 / 299_792_458.0
 # Depth bands of the SHALLOW rate, metres
 SHALLOW_BANDS = ((0.0, 0.15), (0.15, 0.35), (0.35, 0.75), (0.75, SHALLOW_DEPTH))
-# Water-path bands of the SHALLOW rate of merged water, samples
+# Water-path bands of the SHALLOW rate of merged water, samples, and its
+# bands of bottom SNR, dB
 PATH_BAND = 0.25
+SNR_BAND = 2.0
 
 # A reported bottom within this many samples of the truth detects it
 DETECT_WINDOW = 3.0
@@ -285,17 +287,60 @@ def metre_text(path):
     return f"{path:.2f} samples ({path / SAMPLES_PER_METRE:.3f} m)"
 
 
-def full_path(group, marked_of):
-    """The smallest water path from which every record of group (each with a
-    bottom) carries SHALLOW, and the deepest record without it, None when
-    every record or no record carries it."""
-    ordered = sorted(group, key=lambda o: o.truth.water_path)
+def full_from(group, marked_of, key):
+    """The smallest key (water path or SNR) from which every record of group
+    (each with a bottom) carries SHALLOW, and the largest key of a record
+    without it, None when every record or no record carries it."""
+    ordered = sorted(group, key=key)
     missing = [o for o in ordered if not marked_of(o)]
     if not missing:
-        return ordered[0].truth.water_path, None
-    deepest = missing[-1].truth.water_path
-    after = [o.truth.water_path for o in ordered if o.truth.water_path > deepest]
-    return (after[0] if after else None), deepest
+        return key(ordered[0]), None
+    last = key(missing[-1])
+    after = [key(o) for o in ordered if key(o) > last]
+    return (after[0] if after else None), last
+
+
+def path_of(outcome):
+    return outcome.truth.water_path
+
+
+def snr_of(outcome):
+    return outcome.truth.snr
+
+
+def shallow_by_snr(show, shallow, carries):
+    """SHALLOW rate per band of bottom SNR, and the SNR from which every
+    record carries it."""
+    start, last = full_from(shallow, carries, snr_of)
+    if start is None:
+        show("  all SHALLOW", f"from no SNR: the strongest record under 1.5 m, at"
+             f" {last:.2f} dB, lacks SHALLOW")
+    else:
+        lacking = "" if last is None else f", the strongest without it at {last:.2f} dB"
+        show("  all SHALLOW", f"from a bottom SNR of {start:.2f} dB on{lacking}")
+    for low, part in bands(shallow, snr_of, SNR_BAND):
+        show(f"  {low:g}-{low + SNR_BAND:g} dB", percent(sum(carries(o) for o in part), len(part)))
+
+    # Both together, a line per band of water path
+    show("  path and SNR", f"SHALLOW per {PATH_BAND:g} sample of water path and {SNR_BAND:g} dB"
+         f" of bottom SNR (band start in dB: flagged/records)")
+    for path, row in bands(shallow, path_of, PATH_BAND):
+        cells = [f"{low:g}: {sum(carries(o) for o in part)}/{len(part)}"
+                 for low, part in bands(row, snr_of, SNR_BAND)]
+        show(f"  {path:.2f}-{path + PATH_BAND:.2f}", ", ".join(cells))
+
+
+def bands(group, key, width):
+    """(band start, records) of every band of key that holds records of group."""
+    low = width * math.floor(min(key(o) for o in group) / width)
+    top = max(key(o) for o in group)
+    found = []
+    while low <= top:
+        part = [o for o in group if low <= key(o) < low + width]
+        if part:
+            found.append((low, part))
+        low += width
+    return found
 
 
 def evaluate(sources, out, paths=False):
@@ -392,7 +437,7 @@ def evaluate(sources, out, paths=False):
             if band:
                 show(f"  {low:g} to {high:g} m", percent(marked(band), len(band)))
         if paths:
-            start, deepest = full_path(shallow, carries)
+            start, deepest = full_from(shallow, carries, path_of)
             if start is None:
                 show("  all SHALLOW", f"from no water path: the deepest record under 1.5 m,"
                      f" at {metre_text(deepest)}, lacks SHALLOW")
@@ -416,6 +461,11 @@ def evaluate(sources, out, paths=False):
                          f"{percent(marked(part), len(part))} ({low / SAMPLES_PER_METRE:.3f}"
                          f" to {(low + PATH_BAND) / SAMPLES_PER_METRE:.3f} m)")
                 band += 1
+            shallow_by_snr(show, shallow, carries)
+            reported = [o for o in shallow if o.record.has_bottom]
+            show("  bottom", f"reported on {percent(len(reported), len(shallow))} of them,"
+                 f" {sum(not carries(o) for o in reported)} of those without SHALLOW"
+                 f" (not a target)")
     deeper = [o for o in outcomes if o.truth.bot_range is not None
               and "SHALLOW" not in o.truth.tokens]
     if deeper and (shallow or marked(deeper)):
