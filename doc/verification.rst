@@ -242,45 +242,54 @@ is coastal (backscatter of 0.15 to 0.25 of the green surface), the surface
 is reported by the NIR lane, DECAY_MODE is 0, and BOT_BLANK is 20 with a
 SHALLOW_LIMIT of 2, which places the SHALLOW boundary at 1.5 m.
 
-========================= ======== ==================================================
-Case                      Shots    Content
-========================= ======== ==================================================
-bottom_accuracy_*         40, 60   Bottoms at 1.6 to 30 m and 18 to 34 dB in 80% of
-                                   the shots
-bottom_weak_n64_large,    192, 256 Three sequences of 64 shots (large) and 16 of 16
-bottom_weak_n16_small              shots (small), bottoms of 2 to 6 dB and 4 to 7 dB
-                                   per shot at 8 to 30 m, reset BOT_BLANK and
-                                   SHALLOW_LIMIT
-bottom_clipped_*          24, 40   Green surface at 1.2 to 2 times the clipping
-                                   level, half the NIR surfaces clipped, bottoms at
-                                   1.6 to 12 m and 18 to 26 dB in 85% of the shots
-bottom_shallow_*          24, 40   Depths of 0.3 to 1.45 m (70%) and 1.6 to 3 m
-                                   (30%), a bottom in 85% of the shots
-bottom_gate_end_*         24, 40   Every bottom peak from 6 samples before the gate's
-                                   last sample to 3 samples after it
-bottom_backscatter_*      88, 104  Turbid water at 1.6 to 6 m, then one sequence of 64
-                                   shots (large) or four of 16 (small) with bottoms
-                                   of 14 to 20 dB per shot
-bottom_clipped_ref_*      24, 40   The clipped surfaces and backscatter of the
-                                   clipped sets (section 4.1) with DECAY_MODE.REF and
-                                   BOT_BLANK 14, a bottom in 80% of the shots
-bottom_merged_*           40, 40   Every bottom 2 to 4.5 samples of water path (0.15
-                                   to 0.33 m) behind the surface, with a peak of 40
-                                   to 200 counts, and green and NIR surfaces three
-                                   and two times the bottom
-bottom_merged_near_*      40, 40   The scene of bottom_merged_* with every bottom 1.5
-                                   to 2 samples of water path (0.11 to 0.15 m)
-                                   behind the surface and a peak of 126.5 to 200
-                                   counts, 30 to 34 dB over the noise of one channel
-bottom_empty_long_*       20, 20   No bottom, backscatter of 0.1 of the surface with a
-                                   1/e length of 100 samples
-bottom_empty_strong_*     20, 20   No bottom, backscatter of 0.7 of the surface with a
-                                   1/e length of 20 samples
-bottom_decay_above_one_*  40, 40   The strong backscatter of bottom_empty_strong_*,
-                                   whose decay ratios next to the start bin reach
-                                   about 1.2, with bottoms at 32 to 80 samples in
-                                   half the sequences
-========================= ======== ==================================================
+=============================== ======== ==================================================
+Case                            Shots    Content
+=============================== ======== ==================================================
+bottom_accuracy_*               40, 60   Bottoms at 1.6 to 30 m and 18 to 34 dB in 80% of
+                                         the shots
+bottom_weak_n64_large,          192, 256 Three sequences of 64 shots (large) and 16 of 16
+bottom_weak_n16_small                    shots (small), bottoms of 2 to 6 dB and 4 to 7 dB
+                                         per shot at 8 to 30 m, reset BOT_BLANK and
+                                         SHALLOW_LIMIT
+bottom_clipped_*                24, 40   Green surface at 1.2 to 2 times the clipping
+                                         level, half the NIR surfaces clipped, bottoms at
+                                         1.6 to 12 m and 18 to 26 dB in 85% of the shots
+bottom_shallow_*                24, 40   Depths of 0.3 to 1.45 m (70%) and 1.6 to 3 m
+                                         (30%), a bottom in 85% of the shots
+bottom_gate_end_*               24, 40   Every bottom peak from 6 samples before the gate's
+                                         last sample to 3 samples after it
+bottom_backscatter_*            88, 104  Turbid water at 1.6 to 6 m, then one sequence of 64
+                                         shots (large) or four of 16 (small) with bottoms
+                                         of 14 to 20 dB per shot
+bottom_clipped_ref_*            24, 40   The clipped surfaces and backscatter of the
+                                         clipped sets (section 4.1) with DECAY_MODE.REF and
+                                         BOT_BLANK 14, a bottom in 80% of the shots
+bottom_merged_*                 40, 40   Every bottom 2 to 4.5 samples of water path (0.15
+                                         to 0.33 m) behind the surface, with a peak of 40
+                                         to 200 counts, and green and NIR surfaces three
+                                         and two times the bottom
+bottom_merged_near_*            40, 40   The scene of bottom_merged_* with every bottom 1.5
+                                         to 2 samples of water path (0.11 to 0.15 m)
+                                         behind the surface and a peak of 126.5 to 200
+                                         counts, 30 to 34 dB over the noise of one channel
+bottom_empty_long_*             20, 20   No bottom, backscatter of 0.1 of the surface with a
+                                         1/e length of 100 samples
+bottom_empty_strong_*           20, 20   No bottom, backscatter of 0.7 of the surface with a
+                                         1/e length of 20 samples
+bottom_decay_above_one_*        40, 40   The strong backscatter of bottom_empty_strong_*,
+                                         whose decay ratios next to the start bin reach
+                                         about 1.2, with bottoms at 32 to 80 samples in
+                                         half the sequences
+bottom_merged_green_*           40, 40   The scene of bottom_merged_* with the NIR channel
+                                         enabled and without a return, so that every
+                                         start is green
+bottom_merged_green_near_*      40, 40   The scene of bottom_merged_near_* with the NIR
+                                         channel enabled and without a return
+bottom_empty_long_green_*       20, 20   The water of bottom_empty_long_* with the NIR
+                                         channel enabled and without a return
+bottom_empty_strong_green_*     20, 20   The water of bottom_empty_strong_* with the NIR
+                                         channel enabled and without a return
+=============================== ======== ==================================================
 
 The merged, near, empty and above-one cases run DECAY_MODE.PHASE with LEAD 1 at
 the reset BOT_BLANK of 24 with SHALLOW_LIMIT 0 and a bottom threshold of 6
@@ -288,6 +297,19 @@ filtered-noise deviations, the setting that the interface specification,
 section 5.5, gives for merged water, and SURF_WINDOW 11 (large) and 10
 (small) by the rule of section 5.4 for their strongest return. The clipped
 reference cases keep the reset SHALLOW_LIMIT of 3.
+
+The green-start cases (bottom_merged_green_*, bottom_empty_long_green_* and
+bottom_empty_strong_green_*) run the same settings over merged water whose
+NIR lane carries noise alone. Every start is then the green surface's, and
+with LEAD 1 and PHASE it is taken from the surface's rising edge (interface
+specification, section 5.5). Their decay tables are made from green starts
+alone, and the generator stops when a return of the table starts from the
+NIR lane, or when a record carries an NIR surface or a bottom search that
+does not start green. The strongest green return is that of the merged
+cases, a surface of 600 counts over a bottom of 200 or under backscatter of
+0.7 of it, and the rule of section 5.4 gives *w* − 1 ≥ 9.6 (large) and 8.5
+(small) for it, so the windows stay at 11 and 10 bins. The truth of these
+cases carries NIR_EMPTY, and its surface SNR is that of the green lane.
 
 Every bottom case and set has a decay table of its own, made by the procedure
 of the interface specification, section 5.5, for its DECAY_MODE. The returns
@@ -314,44 +336,53 @@ every record and its slot against the model and dumps the records for the
 measurement. The sets are listed in the following table, with the records
 that hold a bottom.
 
-============================= ===== ======= ======= ==========================================
-Set                           Cases Records Bottoms Content
-============================= ===== ======= ======= ==========================================
-set_surface_nir_large         14    670     Drawn   NIR surface, clear and turbid water
-set_surface_nir_small         14    670     Drawn   As the large build
-set_surface_green_large       14    670     Drawn   Green surface with the NIR channel
-                                                    disabled or enabled without a return
-set_surface_green_small       14    670     Drawn   As the large build
-set_surface_sum_nir_large     32    2,048   Drawn   NIR surface, one sequence of 64 shots
-                                                    per case
-set_surface_sum_nir_small     32    2,048   Drawn   NIR surface, four sequences of 16 shots
-                                                    per case
-set_surface_sum_green_large   32    2,048   Drawn   Green surface, one sequence of 64 shots
-                                                    per case
-set_surface_sum_green_small   32    2,048   Drawn   Green surface, four sequences of 16
-                                                    shots per case
-set_bottom_large              4     400     270     Coastal, turbid, gate-end and clear deep
-                                                    water
-set_bottom_small              4     400     270     As the large build
-set_bottom_clipped_large      5     300     225     Clipped surfaces over faint bottoms,
-                                                    DECAY_MODE.REF
-set_bottom_clipped_small      5     300     225     As the large build
-set_bottom_shallow_large      3     300     210     Depths from 0 m, DECAY_MODE.PHASE
-                                                    with LEAD 1
-set_bottom_shallow_small      3     300     210     As the large build
-set_bottom_merged_large       5     400     300     Bottoms 0 to 4.5 samples of water path
-                                                    behind the surface, and water with
-                                                    long or strong backscatter and no bottom
-set_bottom_merged_small       5     400     300     As the large build
-set_bottom_merged_far_large   12    480     480     Bottoms 2 to 4.5 samples of water path
-                                                    at 20 to 34 dB
-set_bottom_merged_far_small   12    480     480     As the large build
-set_bottom_merged_near_large  16    640     640     Bottoms 1.5 to 2 samples of water path
-                                                    at 30 to 34 dB
-set_bottom_merged_near_small  16    640     640     As the large build
-set_weak_n64_large            10    1,920   1,920   30 sequences of 64 shots
-set_weak_n16_small            3     480     480     30 sequences of 16 shots
-============================= ===== ======= ======= ==========================================
+==================================== ===== ======= ======= ==========================================
+Set                                  Cases Records Bottoms Content
+==================================== ===== ======= ======= ==========================================
+set_surface_nir_large                14    670     Drawn   NIR surface, clear and turbid water
+set_surface_nir_small                14    670     Drawn   As the large build
+set_surface_green_large              14    670     Drawn   Green surface with the NIR channel
+                                                           disabled or enabled without a return
+set_surface_green_small              14    670     Drawn   As the large build
+set_surface_sum_nir_large            32    2,048   Drawn   NIR surface, one sequence of 64 shots
+                                                           per case
+set_surface_sum_nir_small            32    2,048   Drawn   NIR surface, four sequences of 16 shots
+                                                           per case
+set_surface_sum_green_large          32    2,048   Drawn   Green surface, one sequence of 64 shots
+                                                           per case
+set_surface_sum_green_small          32    2,048   Drawn   Green surface, four sequences of 16
+                                                           shots per case
+set_bottom_large                     4     400     270     Coastal, turbid, gate-end and clear deep
+                                                           water
+set_bottom_small                     4     400     270     As the large build
+set_bottom_clipped_large             5     300     225     Clipped surfaces over faint bottoms,
+                                                           DECAY_MODE.REF
+set_bottom_clipped_small             5     300     225     As the large build
+set_bottom_shallow_large             3     300     210     Depths from 0 m, DECAY_MODE.PHASE
+                                                           with LEAD 1
+set_bottom_shallow_small             3     300     210     As the large build
+set_bottom_merged_large              5     400     300     Bottoms 0 to 4.5 samples of water path
+                                                           behind the surface, and water with
+                                                           long or strong backscatter and no bottom
+set_bottom_merged_small              5     400     300     As the large build
+set_bottom_merged_far_large          12    480     480     Bottoms 2 to 4.5 samples of water path
+                                                           at 20 to 34 dB
+set_bottom_merged_far_small          12    480     480     As the large build
+set_bottom_merged_near_large         16    640     640     Bottoms 1.5 to 2 samples of water path
+                                                           at 30 to 34 dB
+set_bottom_merged_near_small         16    640     640     As the large build
+set_bottom_merged_green_far_large    12    480     480     Bottoms 2 to 4.5 samples of water path
+                                                           under a green start
+set_bottom_merged_green_far_small    12    480     480     As the large build
+set_bottom_merged_green_near_large   16    640     640     Bottoms 1.5 to 2 samples of water path
+                                                           at 30 to 34 dB under a green start
+set_bottom_merged_green_near_small   16    640     640     As the large build
+set_bottom_empty_green_large         2     100     0       Long or strong backscatter and no
+                                                           bottom under a green start
+set_bottom_empty_green_small         2     100     0       As the large build
+set_weak_n64_large                   10    1,920   1,920   30 sequences of 64 shots
+set_weak_n16_small                   3     480     480     30 sequences of 16 shots
+==================================== ===== ======= ======= ==========================================
 
 The surface sets draw the peak SNR of the reporting lane in seven bands per
 water type: 20 to 23, 23 to 28, 28 to 34, 34 to 40, 40 to 47 and 47 to 54 dB,
@@ -410,6 +441,16 @@ each with the decay table of its own water. The merged sets run the settings
 of the shallow sets. The far and near merged sets repeat the scenes of
 bottom_merged_* and bottom_merged_near_* in cases of 40 records with the
 same settings, 480 and 640 bottoms per build.
+
+The green-start sets repeat the far and near scenes with the NIR channel
+enabled and without a return, so that every record starts from the green
+surface, in 12 and 16 cases of 40 records per build. Their empty sets hold
+50 records without a bottom in the water of bottom_empty_long_* and 50 in
+that of bottom_empty_strong_*, each with the decay table of its own water.
+They run the settings of the merged sets, with the window that the rule
+gives for the strongest green return of all of them, which the generator
+checks against the window of the committed green-start cases. Their truth
+lines carry NIR_EMPTY and the green lane's surface SNR.
 
 The weak sets draw bottoms of 2 to 6 dB (64 shots) and 4 to 7 dB (16 shots)
 per shot, so that only the sum reaches the detection threshold. The small
@@ -485,10 +526,21 @@ and a bottom at 20 dB or more in the gate must carry SHALLOW, and no record
 without a bottom may carry it. The SHALLOW rate is printed per depth band (0
 to 0.15, 0.15 to 0.35, 0.35 to 0.75 and 0.75 to 1.5 m), on the bottoms of
 1.5 m or more and on the records without a bottom. The shallow and merged
-sets also print it per band of 0.25 sample of water path, with the smallest
-water path from which every record under 1.5 m carries SHALLOW, and on the
-records without a bottom per water type. The sets leave out depths from 1.45
-to 1.6 m, where either outcome is right.
+sets and the committed green-start cases also print it per band of 0.25
+sample of water path and per band of 2 dB of bottom SNR, each with the
+smallest value from which every record under 1.5 m carries SHALLOW, and per
+band of both together. They print how many records under 1.5 m report a
+bottom, and the rate on the records without a bottom per water type. The
+sets leave out depths from 1.45 to 1.6 m, where either outcome is right.
+
+Merged water under a green start is judged by the same rules. Every bottom of
+the green-start sets and cases lies under 1.5 m, so each record with a bottom
+must carry SHALLOW (the shallow target), and one that carries neither SHALLOW
+nor a bottom within 3 samples of the truth also misses the detect target. A
+record that reports its bottom without SHALLOW is detected by rule 1 and
+still misses the shallow target. No record of the green-start empty sets and
+cases may carry SHALLOW (the noshallow target). A miss is listed in
+``dv/tests/known_issues.txt`` with its counts per band of water path and SNR.
 
 In the weak sets, the detection rate is taken over the *N*-shot records
 (every SNR), and the rate at which the single-shot records of the same
