@@ -457,38 +457,47 @@ chosen as follows, with *k* = ``DECAY_MODE.LEAD`` (0 to 3 bins):
    min(S − 1, *m*\ :sub:`nir` + 16)) with *o* =
    floor((LANE_OFFSET\ :sub:`nir` − LANE_OFFSET\ :sub:`green` + 128) / 256).
    The start lane is the NIR lane.
-2. Otherwise, when the green lane has a surface, *s* = max(0,
-   *m*\ :sub:`green` − *k*) and the start lane is the green lane, unless
-   the start is taken from the green rising edge (below).
+2. Otherwise, when the green lane has a surface, the start lane is the
+   green lane and *s* = max(0, *m*\ :sub:`green` − *k*), or the bin given by
+   the green surface's rising edge (below).
 3. Otherwise there is no bottom.
 
 The start's phase is the distance in 1/256 bin from bin *s* + *k* to the
-start lane's surface in the green lane,
+start's reference, the start lane's surface in the green lane,
 
     p = clamp(pos\ :sub:`start` − 256 (s + k) − LANE_OFFSET\ :sub:`green`, −255, 255)
 
 where pos\ :sub:`start` is the corrected surface position of the start lane
 (section 5.4).
 
-A green start with *k* above 0 and ``DECAY_MODE.PHASE`` 1 is taken from the
-surface's rising edge instead, when it has one. With *m* = *m*\ :sub:`green`
-and *h* = floor(*y*\ (*m*) / 4), the edge bin *e* is one bin after the first
-of bins *m* − 1, *m* − 2, ..., max(0, *m* − 8) with *y* ≤ *h*. The edge crosses
-*h* at *e* − φ / 256, with
+A green start with *k* above 0 and ``DECAY_MODE.PHASE`` 1 takes its
+reference from the green surface's rising edge instead, when one is found.
+With *m* = *m*\ :sub:`green` and the quarter level *y*\ :sub:`q` =
+floor(*y*\ (*m*) / 4), the edge bin *b*\ :sub:`e` is one bin after the
+highest of bins *m* − 1, *m* − 2, ..., max(0, *m* − 6) whose *y* is at or
+below *y*\ :sub:`q`, so that *y*\ (*b*\ :sub:`e`) > *y*\ :sub:`q` ≥
+*y*\ (*b*\ :sub:`e` − 1). The edge crosses the quarter level φ / 256 bin
+before *b*\ :sub:`e`, with
 
-    φ = min(255, floor(256 (y(e) − h) / (y(e) − y(e − 1))))
+    φ = min(255, floor(256 (y(b_e) − y_q) / (y(b_e) − y(b_e − 1))))
 
-and the start's reference lies 4 bins after the crossing:
+and the reference lies 1209/256 bin (4.72 bins) after the crossing, where a
+lone pulse of 2 samples σ through a matched template has its fitted
+maximum:
 
-    s = min(e + 4 − k, S − 1),    p = clamp(256 (e + 4) − φ − 256 (s + k), −255, 255)
+    pos_edge = 256 b_e − φ + 1209,    s = min(floor(pos_edge / 256) − k, S − 1),    p = clamp(pos_edge − 256 (s + k), −255, 255)
 
-so *p* = −φ unless *s* is held at S − 1. When none of those bins has *y* ≤
-*h* (a surface bin below 1, or an edge longer than 8 bins), rule 2 and the
-phase above apply. pos\ :sub:`start` is the green surface's position in
-either case, so the water path is measured from it. The start amplitude is *A* = max(0, *y*\ (*s*)) when *k* is
+so *p* lies from 0 to 255 unless *s* is held at S − 1. When none of those
+bins is at or below *y*\ :sub:`q`, rule 2 and the phase above apply. That
+happens for a surface bin below 1, and for an edge longer than 6 bins, as
+that of a clipped or wider pulse or of a weak surface lifted by noise.
+pos\ :sub:`start` stays the green surface's position in either case, so the
+water path is measured from it.
+
+The start amplitude is *A* = max(0, *y*\ (*s*)) when *k* is
 0 or ``DECAY_MODE.PHASE`` is 0. When *k* is above 0 and ``PHASE`` is 1, *A*
-is *y* read *k* bins before the surface, between bin *s* and bin *s* + sgn
-*p*:
+is *y* read *k* bins before the start's reference, between bin *s* and bin
+*s* + sgn *p*:
 
     A = max(0, y(s) + floor(\|p\| × (y(s + sgn p) − y(s)) / 256))
 
@@ -545,13 +554,17 @@ does not move. The green maximum and its fit are pulled late by a bottom
 close behind the surface, and a start from them would move *A* and *E* up
 the edge with it, so that the scaled table subtracts the bottom with the
 surface. A green start therefore takes its reference from the rising edge,
-where the bottom's share is smaller: a quarter of *y*\ (*m*) lies 4.7 bins
-before the maximum of a lone pulse of 2 samples σ with a matched template,
-so the reference lies 0.7 bin before the surface and *A* is read *k* + 0.7
-bins before it. A bottom of a third of the surface 1.5 to 4.5 samples behind
-it still moves the edge's crossing late by 0.17 to 0.29 bin, because it
-raises *y*\ (*m*) and with it *h*, against 0.35 to 0.58 bin for the
-maximum. The blanking starts *k* bins earlier and ``BOT_BLANK`` counts from there, so a
+where the bottom's share is smaller. For a lone pulse the reference falls
+where the green fit does, so a table made from NIR and green starts aligns
+both. A bottom of a third of the surface 1.5 to 4.5 samples behind it still
+moves the edge's crossing late by 0.17 to 0.29 bin, because it raises
+*y*\ (*m*) and with it the quarter level, against 0.35 to 0.58 bin for the
+fitted maximum. Its share of *A* also makes the table over-subtract the
+backscatter behind the surface. A green start therefore flags merged water
+less closely than an NIR start. The distances of 1209/256 and 6 bins suit
+pulses of about 2 samples σ with a matched template. A wider or clipped
+pulse falls back to rule 2 or places its reference off its fitted maximum,
+and its table must be made from its own returns. The blanking starts *k* bins earlier and ``BOT_BLANK`` counts from there, so a
 blanking that must end at a given distance past the surface is raised by
 *k*. For merged water with pulses of 2 samples σ, an NIR start, ``LEAD`` 1
 with ``PHASE`` 1, ``SHALLOW_LIMIT`` 0 and thr\ :sub:`b` at 6σ flag nearly

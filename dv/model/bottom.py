@@ -45,12 +45,12 @@ WATER_PATH_LIMIT = (1 << 18) - 1
 AMP_LIMIT = 0xFFFF
 TABLE_LAST = 1023
 WINDOW_LIMIT = 32
-# Green start on the rising edge (LEAD above 0 with PHASE): the edge level is
-# floor(y(m) / 4), bins m - 1 to m - 8 are searched for the crossing, and the
-# start's reference lies 4 bins after it
+# Green start on the rising edge (LEAD above 0 with PHASE): the quarter level
+# is floor(y(m) / 4), bins m - 1 to m - 6 are searched for the crossing, and
+# the start's reference lies 1209/256 bin after it
 EDGE_SHIFT = 2
-EDGE_SPAN = 8
-EDGE_REACH = 4
+EDGE_SPAN = 6
+EDGE_DISTANCE = 1209
 # Decay-table entries are unsigned Q1.15
 DECAY_SHIFT = 15
 
@@ -303,9 +303,9 @@ def start_bin(green, nir, settings, gate):
 def green_edge(y, peak):
     """(e, phi) of a green start's rising edge, or None.
 
-    h = floor(y(m) / 4); e - 1 is the first of bins m - 1 down to m - 8 (in
-    the gate) with y at or below h, and the edge crosses h phi / 256 bin
-    before bin e."""
+    y_q = floor(y(m) / 4); e - 1 is the highest of bins m - 1 down to m - 6
+    (in the gate) with y at or below y_q, and the edge crosses y_q phi / 256
+    bin before bin e."""
     level = int(y[peak]) >> EDGE_SHIFT
     for below in range(peak - 1, max(peak - 1 - EDGE_SPAN, -1), -1):
         if int(y[below]) <= level:
@@ -325,9 +325,9 @@ def start_point(y, green, nir, settings, gate):
         edge = green_edge(y, green.peak)
         if edge is not None:
             e, phi = edge
-            start = min(e + EDGE_REACH - settings.lead, gate - 1)
-            phase = clamp(256 * (e + EDGE_REACH) - phi - 256 * (start + settings.lead),
-                          -PHASE_LIMIT, PHASE_LIMIT)
+            reference = 256 * e - phi + EDGE_DISTANCE
+            start = min((reference >> 8) - settings.lead, gate - 1)
+            phase = clamp(reference - 256 * (start + settings.lead), -PHASE_LIMIT, PHASE_LIMIT)
             return lane, start, position, phase, edge
     return lane, start, position, start_phase(start, position, settings), None
 
