@@ -90,7 +90,12 @@ small build missed gave DR-40, and its fix, the Q1.15 decay table with
 ``SHALLOW_LIMIT`` 0, was reviewed in the same way and gave DR-41 to DR-49.
 Merged water that was still missed at 1.5 to 4.5 samples of water path gave
 DR-50, and its fix, the start lead of ``DECAY_MODE.LEAD``, was reviewed in
-the same way and gave DR-51 to DR-61. The figures in the failing cases of
+the same way and gave DR-51 to DR-61. Merged water under a green start,
+which that lead left unflagged, gave DR-62, and its fix, the green start
+from the rising edge, was reviewed in the same way and gave DR-63 to DR-71,
+whose figures come from worked sets of one green channel at 20 and 30 dB
+with tables made at 16 phases, and not from the verification's model or
+sets. The figures in the failing cases of
 DR-51 to DR-61 come from cases worked through the arithmetic of section 5.5
 with pulses of 2 samples sigma, the matched 24-tap template, a surface
 window of 16 bins, ``BOT_BLANK`` 24, tables made at 16 phases, thr_b at 6
@@ -253,11 +258,11 @@ DR-50  High     Merged water 1.5 to 4.5 samples of water path DECAY_MODE.LEAD mo
                 5 of 40 (large), and at 2 to 2.6 samples on a
                 few records at 20 to 27 dB in the small
                 build.
-DR-51  High     LEAD 1 with a green start (no NIR surface, or Section 5.5 states that LEAD serves an NIR    Reading of section 5.5; the merged cases
-                d_nir beyond d_green + 16) and a bottom of a  start, whose position the bottom does not     and sets run an NIR start; known issue
-                third of the surface 2 samples behind it. The move, and that a green start's A moves up the
-                bottom pulls the green fit about 0.46 bin     edge with the bottom. Merged water under a
-                late, so A moves up the edge with it and      green start stays a known issue.
+DR-51  High     LEAD 1 with a green start (no NIR surface, or Section 5.5 first stated that LEAD serves an  As DR-62
+                d_nir beyond d_green + 16) and a bottom of a  NIR start and that a green start's A moves up
+                third of the surface 2 samples behind it. The the edge with the bottom. The green start
+                bottom pulls the green fit about 0.46 bin     from the rising edge (DR-62) now takes a
+                late, so A moves up the edge with it and      green start's reference from the edge.
                 takes the same share of the bottom as at LEAD
                 0 (1.30 against 1.29 times A without the
                 bottom). In the worked sets at 30 and 40 dB,
@@ -364,7 +369,68 @@ DR-61  Low      Ratios past the entry limit are said to come  The sentence names
                 so under stronger backscatter LEAD 2 and 3
                 leave returns out as well, and their records
                 keep the excess and can set SHALLOW.
-                documents.
+DR-62  High     Merged water under a green start (no NIR      A green start under LEAD and PHASE takes its  ``bottom_merged_green_*``,
+                surface), bottom a third of the green surface reference from the rising edge, at the        ``bottom_merged_green_near_*``,
+                1.5 to 4.5 samples of water path behind it,   crossing of a quarter of y(m) moved by        ``bottom_empty_*_green_*``,
+                LEAD 1 with PHASE 1. The bottom pulls the     1209/256 bin to where the fit of a lone pulse ``set_bottom_merged_green_*`` (``make
+                green maximum and fit late, so s, p and A     lies (section 5.5). The edge moves 0.17 to    accuracy``), ``decay_lead_*``,
+                moved with it and the scaled table subtracted 0.29 bin with the bottom, against 0.35 to     ``bottom_*`` unit testbench, ``make
+                the bottom with the surface. In the green-    0.58 for the maximum. The water nearer than   model-checks``
+                start sets the model of release 1.4 set       the figures of the README is a known issue.
+                SHALLOW on 341 and 314 of 480 bottoms (large,
+                small) at 2 to 4.5 samples and on none of 640
+                at 1.5 to 2 samples and 30 to 34 dB.
+DR-63  High     The first form of the edge start placed its   The reference lies 1209/256 bin after the     Reading of section 5.5; no case makes a
+                reference 4 bins after the crossing, 0.72 bin crossing, where the fit of a lone pulse of 2  table from both start lanes
+                before the surface. A table made from NIR and samples sigma lies, so both start lanes align
+                green starts, as the procedure asks for a     in one table (section 5.5).
+                survey that uses both, then covers two
+                alignments and over-subtracts NIR starts:
+                merged bottoms at 20 dB were flagged on 0 of
+                400 at 1.5 to 4.5 samples, against 17 to 392
+                of 400 with an NIR-only table.
+DR-64  High     A green start still misses merged water close Section 5.5 states that a green start flags   ``make accuracy``
+                to the surface. In the worked sets of one     merged water less closely than an NIR start,  (``set_bottom_merged_green_*``); known
+                channel the edge start flags none of 100      and why. The README gives the measured reach  issue
+                bottoms at 1.5 to 2.5 samples at 20 and 30    per build and start, and the nearer water is
+                dB, and gains only from about 3 samples.      a known issue.
+DR-65  Medium   With the reference 0.72 bin before the        Fixed with DR-63. At the fitted maximum the   Reading of section 5.5
+                surface, LEAD 3 (and LEAD 2 or 3 with pulses  largest ratio at LEAD 3 is 1.94.
+                of 3 samples sigma) reads A so low on the
+                edge that a lone pulse's largest ratio is
+                2.04 to 2.44. Every return is left out of the
+                table, which stays empty, and every green-
+                start record sets SHALLOW.
+DR-66  Medium   On a weak surface correlated noise can lift   The search covers 6 bins, one more than the   Known issue; no case of the test list
+                the rising edge, so the nearest bin at or     crossing of a lone pulse of 2 samples sigma   holds surfaces that weak
+                below the quarter level lies 2 to 4 bins      needs, and an edge longer than that falls
+                early. A is then read low on the edge and the back to rule 2 (section 5.5). A probe of the
+                residual passes thr_b: in the worked sets 21  model on 400 surfaces of 18 to 60 counts
+                to 29 of 4,000 surfaces at 1.5 to 2.3         without a bottom per build gave 1 false
+                thresholds set SHALLOW without a bottom,      SHALLOW (small) with 8 bins and none with 6.
+                against none with the fit's start.            A lifted edge within 6 bins can still set
+                                                              SHALLOW.
+DR-67  Medium   The quarter level, the distance of 1209/256   Section 5.5 states that the distances suit    Reading of section 5.5; known issue
+                and the 6 bins suit pulses of about 2 samples pulses of about 2 samples sigma with a
+                sigma. Wider or clipped pulses switch between matched template, and that a wider or clipped
+                the edge and rule 2 with the sub-bin phase,   pulse falls back or places its reference off
+                and merged bottoms at 5 to 7 samples behind a its fitted maximum.
+                pulse of 3 samples sigma push 31 to 43 of 200
+                records into the fallback.
+DR-68  Medium   Rule 2 left the start lane of an edge start   Rule 2 names the green lane for both green    Reading of section 5.5
+                open, and with it START_EDGE, and p and A     starts, and p and A are defined from the
+                were still defined from the surface.          start's reference (section 5.5).
+DR-69  Low      "First" means the lowest index elsewhere in   The text takes the highest of the bins        Reading of section 5.5; ``make model-
+                the specification, which here would take a    searched, states y(b_e) > y_q >= y(b_e - 1),  checks``
+                bin far down the edge. The fallback's causes  and names the fallback's causes.
+                were not all named.
+DR-70  Low      The symbols h, e and p of the first form      The quarter level is y_q and the edge bin     Reading of section 5.5
+                clashed with the filter coefficients, the     b_e.
+                table's e0 and e1 and the fit's p.
+DR-71  Low      A surface within about 5 bins of the gate's   Section 5.5 names the case, which SURF_EDGE   ``decay_lead_*`` (green starts without
+                first bin has no bin at or below the quarter  flags.                                        an edge)
+                level and falls back to rule 2, with A 1.12
+                times the edge start's.
 ====== ======== ============================================= ============================================= ========================================
 
 3 Budgets
