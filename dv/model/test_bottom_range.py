@@ -764,11 +764,11 @@ def test_decay_mode_from_copy():
 EDGE = {17: 500, 18: 1000, 19: 3000, 20: 8000, 21: 9000}
 
 # Green surface of the green-start checks at m = 20, y(20) = 8000, so
-# h = floor(8000 / 4) = 2000. Searching down from bin 19: 7700, 6600, 4800 and
-# 2800 lie above h, and y(15) = 1000 is the first at or below it, so e = 16 and
-# phi = min(255, floor(256 (2800 - 2000) / (2800 - 1000))) = floor(113.78) = 113.
-# The crossing lies at 16 - 113/256, and the reference 4 bins later at
-# 20 - 113/256, before the surface bin.
+# y_q = floor(8000 / 4) = 2000. Searching down from bin 19: 7700, 6600, 4800 and
+# 2800 lie above y_q, and y(15) = 1000 is the first at or below it, so b_e = 16
+# and phi = min(255, floor(256 (2800 - 2000) / (2800 - 1000))) = floor(113.78)
+# = 113. pos_edge = 256 x 16 - 113 + 1209 = 5192 = 256 x 20 + 72, so the
+# reference lies 72/256 bin after the surface bin.
 RISE = {14: 400, 15: 1000, 16: 2800, 17: 4800, 18: 6600, 19: 7700, 20: 8000,
         21: 7600, 22: 6400, 23: 4600, 24: 2800}
 RISE_GREEN = LaneSurface(True, start=17, peak=20, position=5200)
@@ -798,30 +798,31 @@ def start_of(result):
 
 
 def test_lead_green_start():
-    # k = 1: s = min(16 + 4 - 1, 63) = 19, p = clamp(256 x 20 - 113 - 256 x 20)
-    # = -113, neighbour y(18): A = 7700 + floor(113 (6600 - 7700) / 256)
-    # = 7700 + floor(-485.55) = 7214. The rule of the surface bin would have
-    # given p = 5200 - 256 x 20 = 80.
+    # k = 1: s = min(floor(5192 / 256) - 1, 63) = 19, p = 5192 - 256 x 20 = 72,
+    # neighbour y(20): A = 7700 + floor(72 (8000 - 7700) / 256)
+    # = 7700 + floor(84.38) = 7784. The rule of the surface bin would have
+    # given the same s with p = 5200 - 256 x 20 = 80.
     result = lead_search(1, green=RISE_GREEN, values=RISE)
     assert (result.start_lane, result.lead) == ("green", 1)
-    assert start_of(result) == (19, -113, 7214, 16, 113)
+    assert start_of(result) == (19, 72, 7784, 16, 113)
     # A_r = A with REF 0, and the water path is measured from the green
     # surface's own position
-    assert result.reference_amp == 7214 and result.start_position == 5200
+    assert result.reference_amp == 7784 and result.start_position == 5200
     assert " k=1 " in result.describe() and " e=16 phi=113 " in result.describe()
-    # k = 2: s = 18, p = 256 x 20 - 113 - 256 x 20 = -113, neighbour y(17):
-    # A = 6600 + floor(113 (4800 - 6600) / 256) = 6600 + floor(-794.53) = 5805.
+    # k = 2: s = 18, p = 5192 - 256 x 20 = 72 (s + k is unchanged), neighbour
+    # y(19): A = 6600 + floor(72 (7700 - 6600) / 256) = 6600 + floor(309.38) = 6909.
     result = lead_search(2, green=RISE_GREEN, values=RISE)
-    assert start_of(result) == (18, -113, 5805, 16, 113)
-    # k = 3: s = 17, neighbour y(16):
-    # A = 4800 + floor(113 (2800 - 4800) / 256) = 4800 + floor(-882.81) = 3917.
+    assert start_of(result) == (18, 72, 6909, 16, 113)
+    # k = 3: s = 17, neighbour y(18):
+    # A = 4800 + floor(72 (6600 - 4800) / 256) = 4800 + floor(506.25) = 5306.
     result = lead_search(3, green=RISE_GREEN, values=RISE)
-    assert start_of(result) == (17, -113, 3917, 16, 113)
-    # The surface's sub-bin position moves neither s nor p: pos = 4900 gives
-    # the same start, and pos_start = 4900.
+    assert start_of(result) == (17, 72, 5306, 16, 113)
+    # The surface's sub-bin position moves neither s nor p: pos = 4900, for
+    # which rule 2 would give p = 4900 - 5120 = -220, gives the same start,
+    # and pos_start = 4900.
     green = LaneSurface(True, start=17, peak=20, position=4900)
     result = lead_search(1, green=green, values=RISE)
-    assert start_of(result) == (19, -113, 7214, 16, 113) and result.start_position == 4900
+    assert start_of(result) == (19, 72, 7784, 16, 113) and result.start_position == 4900
 
 
 def test_lead_green_start_unchanged():
@@ -840,39 +841,56 @@ def test_lead_green_start_unchanged():
 
 def test_lead_edge_search():
     # Each lane below: green surface at m with k = 1 and PHASE 1 unless noted,
-    # h = floor(y(m) / 4).
+    # y_q = floor(y(m) / 4). pos_edge = 256 b_e - phi + 1209, and 1209 =
+    # 4 x 256 + 185, so floor(pos_edge / 256) is b_e + 4 for phi <= 185 and
+    # b_e + 3 above.
 
-    # Crossing at m - 1: m = 20, h = 250, y(19) = 200 <= 250, so e = m = 20,
-    # phi = floor(256 (1000 - 250) / (1000 - 200)) = 240. s = 23, p = -240,
-    # A = 300 + floor(240 (600 - 300) / 256) = 300 + floor(281.25) = 581.
-    result = edge_search({19: 200, 20: 1000, 21: 900, 22: 600, 23: 300}, 20)
-    assert start_of(result) == (23, -240, 581, 20, 240)
+    # Crossing at m - 1: m = 20, y_q = 250, y(19) = 200 <= 250, so b_e = m = 20,
+    # phi = floor(256 (1000 - 250) / (1000 - 200)) = 240. pos_edge = 5120 - 240
+    # + 1209 = 6089 = 256 x 23 + 201. k = 1: s = 22, p = 201, neighbour y(23):
+    # A = 600 + floor(201 (300 - 600) / 256) = 600 + floor(-235.55) = 364.
+    # k = 3: s = 20, p = 201, neighbour y(21):
+    # A = 1000 + floor(201 (900 - 1000) / 256) = 1000 + floor(-78.52) = 921.
+    crossing = {19: 200, 20: 1000, 21: 900, 22: 600, 23: 300}
+    assert start_of(edge_search(crossing, 20)) == (22, 201, 364, 20, 240)
+    assert start_of(edge_search(crossing, 20, lead=3)) == (20, 201, 921, 20, 240)
 
-    # Crossing at m - 8: y(19..13) = 800 down to 300 lie above 250 and
-    # y(12) = 100 does not, so e = 13, phi = floor(256 (300 - 250) / (300 - 100))
-    # = 64. s = 16, p = -64, A = 500 + floor(64 (400 - 500) / 256) = 475.
-    slope = {13: 300, 14: 350, 15: 400, 16: 500, 17: 600, 18: 700, 19: 800, 20: 1000}
-    result = edge_search({**slope, 12: 100}, 20)
-    assert start_of(result) == (16, -64, 475, 13, 64)
+    # Crossing at m - 6, the last bin searched: y(19..15) = 800 down to 300 lie
+    # above 250 and y(14) = 100 does not, so b_e = 15,
+    # phi = floor(256 (300 - 250) / (300 - 100)) = 64. pos_edge = 3840 - 64
+    # + 1209 = 4985 = 256 x 19 + 121. s = 18, p = 121, neighbour y(19):
+    # A = 600 + floor(121 (800 - 600) / 256) = 600 + floor(94.53) = 694.
+    slope = {15: 300, 16: 400, 17: 500, 18: 600, 19: 800, 20: 1000}
+    result = edge_search({**slope, 14: 100}, 20)
+    assert start_of(result) == (18, 121, 694, 15, 64)
 
-    # The ninth bin is not searched: y(12) = 260 lies above h and y(11) = 100
-    # is at m - 9, so rule 2 applies. s = 19, pos = 5200 gives p = 80, and
-    # A = 800 + floor(80 (1000 - 800) / 256) = 800 + floor(62.5) = 862.
-    result = edge_search({**slope, 11: 100, 12: 260}, 20, position=5200)
+    # The seventh bin is not searched: y(14) = 260 lies above y_q and
+    # y(13) = 100 is at m - 7, so rule 2 applies. s = 19, pos = 5200 gives
+    # p = 80, and A = 800 + floor(80 (1000 - 800) / 256) = 800 + floor(62.5) = 862.
+    result = edge_search({**slope, 13: 100, 14: 260}, 20, position=5200)
     assert start_of(result) == (19, 80, 862, None, 0)
 
-    # y(e - 1) exactly h: y(20) = 1004, h = 251, y(19) = 600 lies above it and
-    # y(18) = 251 does not, so e = 19 and phi = min(255, floor(256 x 349 / 349))
-    # = min(255, 256) = 255. s = 22, p = -255,
-    # A = 700 + floor(255 (900 - 700) / 256) = 700 + floor(199.22) = 899.
+    # y(m - 6) exactly y_q: y(14) = 250 is at or below it, so b_e = 15 and
+    # phi = min(255, floor(256 x 50 / 50)) = min(255, 256) = 255. pos_edge =
+    # 3840 - 255 + 1209 = 4794 = 256 x 18 + 186. s = 17, p = 186, neighbour
+    # y(18): A = 500 + floor(186 (600 - 500) / 256) = 500 + floor(72.66) = 572.
+    result = edge_search({**slope, 14: 250}, 20)
+    assert start_of(result) == (17, 186, 572, 15, 255)
+
+    # y(b_e - 1) exactly y_q: y(20) = 1004, y_q = 251, y(19) = 600 lies above it
+    # and y(18) = 251 does not, so b_e = 19 and phi = min(255, floor(256 x 349
+    # / 349)) = 255, where 256 would give pos_edge 5817 and p = 185. pos_edge =
+    # 4864 - 255 + 1209 = 5818 = 256 x 22 + 186. s = 21, p = 186, neighbour
+    # y(22): A = 900 + floor(186 (700 - 900) / 256) = 900 + floor(-145.31) = 754.
     level = {17: 100, 18: 251, 19: 600, 21: 900, 22: 700}
     result = edge_search({**level, 20: 1004}, 20)
-    assert start_of(result) == (22, -255, 899, 19, 255)
-    # y(20) = 1003 gives h = floor(250.75) = 250, so y(18) = 251 lies above it
-    # and y(17) = 100 is the crossing: e = 18, phi = floor(256 / 151) = 1,
-    # s = 21, p = -1, A = 900 + floor(1 (1003 - 900) / 256) = 900.
+    assert start_of(result) == (21, 186, 754, 19, 255)
+    # y(20) = 1003 gives y_q = floor(250.75) = 250, so y(18) = 251 lies above it
+    # and y(17) = 100 is the crossing: b_e = 18, phi = floor(256 / 151) = 1.
+    # pos_edge = 4608 - 1 + 1209 = 5816 = 256 x 22 + 184. s = 21, p = 184,
+    # A = 900 + floor(184 (700 - 900) / 256) = 900 + floor(-143.75) = 756.
     result = edge_search({**level, 20: 1003}, 20)
-    assert start_of(result) == (21, -1, 900, 18, 1)
+    assert start_of(result) == (21, 184, 756, 18, 1)
 
     # Surface bin 0: no bin lies before it, so rule 2 applies. s = max(0, -1)
     # = 0, pos = 100 gives p = 100 - 256 = -156, and y(-1) lies outside the
@@ -880,25 +898,30 @@ def test_lead_edge_search():
     result = edge_search({0: 1000, 1: 800, 2: 500}, 0, position=100)
     assert start_of(result) == (0, -156, 1000, None, 0)
 
-    # Surface bin 1: bin 0 alone is searched. y(0) = 100 <= 250 gives e = 1,
-    # phi = floor(256 x 750 / 900) = floor(213.33) = 213. k = 1: s = 4,
-    # p = -213, A = 400 + floor(213 (700 - 400) / 256) = 400 + floor(249.61) = 649.
-    # k = 3: s = 2, A = 900 + floor(213 (1000 - 900) / 256) = 900 + 83 = 983.
+    # Surface bin 1: bin 0 alone is searched. y(0) = 100 <= 250 gives b_e = 1,
+    # phi = floor(256 x 750 / 900) = floor(213.33) = 213. pos_edge = 256 - 213
+    # + 1209 = 1252 = 256 x 4 + 228. k = 1: s = 3, p = 228, neighbour y(4):
+    # A = 700 + floor(228 (400 - 700) / 256) = 700 + floor(-267.19) = 432.
+    # k = 3: s = 1, neighbour y(2):
+    # A = 1000 + floor(228 (900 - 1000) / 256) = 1000 + floor(-89.06) = 910.
     first = {1: 1000, 2: 900, 3: 700, 4: 400}
-    assert start_of(edge_search({**first, 0: 100}, 1)) == (4, -213, 649, 1, 213)
-    assert start_of(edge_search({**first, 0: 100}, 1, lead=3)) == (2, -213, 983, 1, 213)
-    # y(0) = 300 lies above h: rule 2, s = 0, pos = 300 gives p = 300 - 256 = 44,
+    assert start_of(edge_search({**first, 0: 100}, 1)) == (3, 228, 432, 1, 213)
+    assert start_of(edge_search({**first, 0: 100}, 1, lead=3)) == (1, 228, 910, 1, 213)
+    # y(0) = 300 lies above y_q: rule 2, s = 0, pos = 300 gives p = 300 - 256 = 44,
     # A = 300 + floor(44 (1000 - 300) / 256) = 300 + floor(120.31) = 420.
     result = edge_search({**first, 0: 300}, 1, position=300)
     assert start_of(result) == (0, 44, 420, None, 0)
 
-    # s held at S - 1: m = 63, y(62) = 100 <= 250, e = 63, phi = 213 as above.
-    # k = 1: e + 4 - k = 66 is held at 63, p = 256 x 67 - 213 - 256 x 64 = 555,
-    # held at 255. k = 3: s = min(64, 63) = 63, p = 256 x 67 - 213 - 256 x 66 = 43.
-    # y(64) lies outside the gate, so A = y(63) = 1000 in both.
+    # s held at S - 1: m = 63, y(62) = 100 <= 250, b_e = 63, phi = 213 as
+    # above. pos_edge = 16128 - 213 + 1209 = 17124 = 256 x 66 + 228.
+    # k = 1: 66 - 1 = 65 is held at 63, p = 17124 - 256 x 64 = 740, held at 255.
+    # k = 2: 64 is held at 63, p = 17124 - 256 x 65 = 484, held at 255.
+    # k = 3: s = min(63, 63) = 63 is not held, p = 17124 - 256 x 66 = 228.
+    # y(64) lies outside the gate, so A = y(63) = 1000 in all three.
     last = {62: 100, 63: 1000}
     assert start_of(edge_search(last, 63)) == (63, 255, 1000, 63, 213)
-    assert start_of(edge_search(last, 63, lead=3)) == (63, 43, 1000, 63, 213)
+    assert start_of(edge_search(last, 63, lead=2)) == (63, 255, 1000, 63, 213)
+    assert start_of(edge_search(last, 63, lead=3)) == (63, 228, 1000, 63, 213)
 
 
 def test_lead_start_lanes():
@@ -913,39 +936,55 @@ def test_lead_start_lanes():
     # green start: d_nir = 40 + 3 = 43 > 20 + 16. The start is the edge's.
     nir = LaneSurface(True, start=40, peak=42, position=10800)
     result = lead_search(1, green=RISE_GREEN, nir=nir, values=RISE)
-    assert result.start_lane == "green" and start_of(result) == (19, -113, 7214, 16, 113)
+    assert result.start_lane == "green" and start_of(result) == (19, 72, 7784, 16, 113)
     assert result.start_position == 5200
 
 
 def test_lead_amplitude_phases():
-    # phi = 0: m = 20, h = 250, y(19) = 251 lies above it and y(18) = -10 does
-    # not, e = 19, phi = floor(256 x 1 / 261) = 0. s = 22 and p = 0, so
-    # A = y(22) = 700 with no neighbour.
-    result = edge_search({18: -10, 19: 251, 20: 1000, 21: 900, 22: 700}, 20)
-    assert start_of(result) == (22, 0, 700, 19, 0)
-    # A held at 0: y(18) = 100 gives e = 19, phi = floor(256 x 350 / 500)
-    # = floor(179.2) = 179, s = 22, p = -179,
-    # A = -3000 + floor(179 (-2000 + 3000) / 256) = -3000 + 699 = -2301 -> 0.
+    # An edge start's p lies from 0 to 255 unless s is held. Each lane has
+    # m = 20, y(20) = 1000, y_q = 250 and k = 1.
+    # phi = 0: y(19) = 251 lies above y_q and y(18) = -10 does not, b_e = 19,
+    # phi = floor(256 x 1 / 261) = 0. pos_edge = 4864 + 1209 = 6073 = 256 x 23
+    # + 185, s = 22, p = 185, neighbour y(23):
+    # A = 700 + floor(185 (100 - 700) / 256) = 700 + floor(-433.59) = 266.
+    result = edge_search({18: -10, 19: 251, 20: 1000, 21: 900, 22: 700, 23: 100}, 20)
+    assert start_of(result) == (22, 185, 266, 19, 0)
+    # phi = 185 gives p = 0: y(19) = 910, y(18) = 0, phi = floor(256 x 660 / 910)
+    # = floor(185.67) = 185. pos_edge = 4864 - 185 + 1209 = 5888 = 256 x 23,
+    # s = 22, p = 0, so A = y(22) = 600 with no neighbour.
+    result = edge_search({18: 0, 19: 910, 20: 1000, 21: 900, 22: 600, 23: 100}, 20)
+    assert start_of(result) == (22, 0, 600, 19, 185)
+    # phi = 186 gives p = 255 a bin earlier: y(19) = 920, phi = floor(256 x 670
+    # / 920) = floor(186.43) = 186. pos_edge = 5887 = 256 x 22 + 255, s = 21,
+    # p = 255, neighbour y(22): A = 900 + floor(255 (600 - 900) / 256)
+    # = 900 + floor(-298.83) = 601.
+    result = edge_search({18: 0, 19: 920, 20: 1000, 21: 900, 22: 600, 23: 100}, 20)
+    assert start_of(result) == (21, 255, 601, 19, 186)
+    # A held at 0: y(18) = 100 gives b_e = 19, phi = floor(256 x 350 / 500)
+    # = floor(179.2) = 179. pos_edge = 4864 - 179 + 1209 = 5894 = 256 x 23 + 6,
+    # s = 22, p = 6, neighbour y(23) = 0:
+    # A = -3000 + floor(6 (0 + 3000) / 256) = -3000 + 70 = -2930 -> 0.
     result = edge_search({18: 100, 19: 600, 20: 1000, 21: -2000, 22: -3000}, 20)
-    assert start_of(result) == (22, -179, 0, 19, 179)
-    # p > 0 comes only from s held at S - 1 (test_lead_edge_search), where
-    # bin s + 1 lies outside the gate and A = y(S - 1).
+    assert start_of(result) == (22, 6, 0, 19, 179)
+    # p < 0 comes from rule 2 and NIR starts only (test_lead_nir_start,
+    # test_lead_gate_ends).
 
 
 def test_lead_residual():
-    # RISE with k = 1 as in test_lead_green_start: s = 19, p = -113, A = 7214.
-    # D(0) = 32768, D(1) = 16384, D(2..) = 0, PHASE 1, p < 0:
-    # E(0) = 32768, E(1) = 16384 + floor(113 (0 - 16384) / 256) = 16384 - 7232
-    # = 9152, E(2) = E(3) = 0, and E(4) = D(4) = 0 (D(5) taken as D(4)).
-    # r(19) = 7700 - floor(7214 x 32768 / 32768) = 486
-    # r(20) = 8000 - floor(7214 x 9152 / 32768) = 8000 - floor(2014.85) = 5986
-    # r(21..23) = y = 7600, 6400, 4600, and past the blanking r(24) = y(24) = 2800.
+    # RISE with k = 1 as in test_lead_green_start: s = 19, p = 72, A = 7784.
+    # D(0) = 32768, D(1) = 16384, D(2..) = 0, PHASE 1, p > 0 reads D(j - 1):
+    # E(0) = 32768, E(1) = 16384 + floor(72 (32768 - 16384) / 256) = 16384
+    # + 4608 = 20992, E(2) = 0 + floor(72 x 16384 / 256) = 4608, E(3) = E(4) = 0.
+    # r(19) = 7700 - floor(7784 x 32768 / 32768) = -84
+    # r(20) = 8000 - floor(7784 x 20992 / 32768) = 8000 - floor(4986.63) = 3014
+    # r(21) = 7600 - floor(7784 x 4608 / 32768) = 7600 - floor(1094.63) = 6506
+    # r(22..23) = y = 6400, 4600, and past the blanking r(24) = y(24) = 2800.
     # Blanking 19 to 23: bins 20 to 23 lie above thr_b 100, merged 4 > 3.
     table = zero_decay()
     table[:2] = [32768, 16384]
     result = lead_search(1, green=RISE_GREEN, values=RISE, table=table)
-    assert result.moved.tolist() == [32768, 9152, 0, 0, 0]
-    assert result.residual[19:25].tolist() == [486, 5986, 7600, 6400, 4600, 2800]
+    assert result.moved.tolist() == [32768, 20992, 4608, 0, 0]
+    assert result.residual[19:25].tolist() == [-84, 3014, 6506, 6400, 4600, 2800]
     assert result.residual[18] == 0
     assert result.merged == 4 and result.shallow is True
 
@@ -984,7 +1023,7 @@ def test_lead_nir_hold():
 
 
 def test_lead_gate_ends():
-    # Green start at m_green = 1 with k = 3. h = floor(900 / 4) = 225 and
+    # Green start at m_green = 1 with k = 3. y_q = floor(900 / 4) = 225 and
     # y(0) = 700 lies above it, so the start keeps rule 2: s = max(0, 1 - 3)
     # = 0. pos = 300: p = 300 - 256 (0 + 3) = -468 -> -255. The neighbour
     # y(-1) lies outside the gate, so y(0) is taken:
@@ -1010,41 +1049,44 @@ def test_lead_gate_ends():
 
 def test_lead_decay_table():
     # The table procedure takes s, A and p as the search does. LEAD 1 with
-    # PHASE, BOT_BLANK 3, m_green = 10, y(10) = 10000, h = 2500. Bins 9, 8
-    # and 7 lie above h and y(6) = 1500 does not: e = 7,
+    # PHASE, BOT_BLANK 3, m_green = 10, y(10) = 10000, y_q = 2500. Bins 9, 8
+    # and 7 lie above y_q and y(6) = 1500 does not: b_e = 7,
     # phi = floor(256 (3000 - 2500) / (3000 - 1500)) = floor(85.33) = 85.
-    # s = 7 + 4 - 1 = 10, p = -85, A = 10000 + floor(85 (7500 - 10000) / 256)
-    # = 10000 + floor(-830.08) = 9169. Blanked ratios over A at j = 0 to 3:
-    # 10000, 8000, 5000 and 2500 over 9169. The surface's position moves none
-    # of them: pos 2624 and 2432 give the same ratios at p = -85.
+    # pos_edge = 1792 - 85 + 1209 = 2916 = 256 x 11 + 100, so s = 10, p = 100,
+    # neighbour y(11): A = 10000 + floor(100 (8000 - 10000) / 256)
+    # = 10000 + floor(-781.25) = 9218. Blanked ratios over A at j = 0 to 3:
+    # 10000, 8000, 5000 and 2500 over 9218. The surface's position moves none
+    # of them: pos 2624 and 2432 (p = 64 and -128 by rule 2) give the same
+    # ratios at p = 100.
     shape = {5: 500, 6: 1500, 7: 3000, 8: 5000, 9: 7500, 10: 10000, 11: 8000, 12: 5000,
              13: 2500, 14: 1000, 15: 400}
     mode = 2 | 1 << 8
     for position in (2624, 2432):
         envelope = collected_envelope(mode, shape, position)
         assert envelope.returns == 1 and envelope.left_out == 0
-        assert {phase for _, phase in envelope.moved} == {-85}
+        assert {phase for _, phase in envelope.moved} == {100}
         for offset, level in enumerate((10000, 8000, 5000, 2500)):
-            assert abs(envelope.moved[(offset, -85)] - level / 9169) < 1e-12
+            assert abs(envelope.moved[(offset, 100)] - level / 9218) < 1e-12
     # The search with that table subtracts the whole return. Offset 0 is not
-    # moved, D(0) = ceil(32768 x 10000 / 9169) = ceil(35737.81) = 35738, and
-    # r(10) = 10000 - floor(9169 x 35738 / 32768) = 10000 - floor(10000.05) = 0.
+    # moved, D(0) = ceil(32768 x 10000 / 9218) = ceil(35547.84) = 35548, and
+    # r(10) = 10000 - floor(9218 x 35548 / 32768) = 10000 - floor(10000.04) = 0.
     table = envelope.table(0)
-    assert table[0] == 35738
+    assert table[0] == 35548
     gate = 1024
     y = lane(gate, shape)
     green = LaneSurface(True, start=8, peak=10, position=2432)
     settings = BottomSettings(blank=3, factor=FACTOR, window=8, phase=True, lead=1)
     result = bottom.search(y, flat_gain(gate), NOISE, settings, table, green, NONE)
-    assert start_of(result) == (10, -85, 9169, 7, 85)
+    assert start_of(result) == (10, 100, 9218, 7, 85)
     assert result.residual[10] == 0
     assert (result.residual[10:14] <= 0).all() and (result.residual[10:] <= 0).all()
     assert result.merged == 0
 
-    # An edge longer than 8 bins keeps rule 2 in the procedure as well:
-    # y(9) down to y(2) lie above h = 2500, so s = 9, pos = 2624 gives
-    # p = 2624 - 256 x 10 = 64 and A = 8000 + floor(64 (10000 - 8000) / 256) = 8500.
-    long_edge = {1: 1000, 2: 2600, 3: 2700, 4: 2800, 5: 3000, 6: 3500, 7: 4500, 8: 6000,
+    # An edge longer than 6 bins keeps rule 2 in the procedure as well:
+    # y(9) down to y(4) lie above y_q = 2500 and y(3) = 2400 at m - 7 is not
+    # searched, so s = 9, pos = 2624 gives p = 2624 - 256 x 10 = 64 and
+    # A = 8000 + floor(64 (10000 - 8000) / 256) = 8500.
+    long_edge = {1: 1000, 2: 2000, 3: 2400, 4: 2800, 5: 3000, 6: 3500, 7: 4500, 8: 6000,
                  9: 8000, 10: 10000, 11: 5000, 12: 2000}
     envelope = collected_envelope(mode, long_edge, 2624)
     assert {phase for _, phase in envelope.moved} == {64}
