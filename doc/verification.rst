@@ -202,12 +202,14 @@ decay_lead_*         DECAY_MODE.LEAD 1 to 3 with each combination of REF and
                      mid-gate and at the gate's first bins. The generator stops
                      unless the model shows a green start, a green start under
                      LEAD and PHASE taken from the surface's rising edge
-                     (mid-gate) and one that falls back to max(0, *m* − *k*)
-                     because none of the 8 bins before the surface lies at or
-                     below a quarter of its level (at bin 2), a start held at
-                     bin 0, an NIR start held at *m*\ :sub:`nir` − 16, an
-                     interpolated *A* at *p* < 0 and at *p* > 0, and for each
-                     LEAD a record that differs from LEAD 0.
+                     (mid-gate) with the edge bin, φ, start bin and phase of
+                     the interface specification (section 5.5), and one that
+                     falls back to max(0, *m* − *k*) because none of the 6
+                     bins before the surface lies at or below a quarter of its
+                     level (at bin 2), a start held at bin 0, an NIR start
+                     held at *m*\ :sub:`nir` − 16, an interpolated *A* at
+                     *p* < 0 and at *p* > 0, and for each LEAD a record that
+                     differs from LEAD 0.
 invalid_*            ``adc_valid`` low in baseline windows and gates
 skew_*               Trigger edges missing, late or early on other channels
 random_1_* to        Seeded traffic that mixes the corner cases

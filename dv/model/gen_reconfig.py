@@ -1936,22 +1936,47 @@ def case_reconfig_defaults(build, name, seed):
 # ------------------------------------------------------------------------------
 # decay_lead: LEAD 1 to 3 with the REF and PHASE bits
 # ------------------------------------------------------------------------------
+# Green start on the rising edge (section 5.5): bins searched before the
+# surface bin, and the reference's distance after the crossing in 1/256 bin
+EDGE_BINS = 6
+EDGE_DISTANCE = 1209
+PHASE_LIMIT = 255
+
+
 def edge_start(shot, found, lanes, search, gate):
     """Kind of a green start under LEAD and PHASE: from the surface's rising
-    edge, or by rule 2 when none of the 8 bins before the surface bin lies at
+    edge, or by rule 2 when none of the 6 bins before the surface bin lies at
     or below a quarter of its level."""
     y = lanes["green_y"]
-    peak = lanes["green"].peak
+    green = lanes["green"]
+    peak = green.peak
+    k = search.lead
     level = int(y[peak]) // 4
-    below = [b for b in range(peak - 1, max(0, peak - 8) - 1, -1) if int(y[b]) <= level]
+    below = [b for b in range(peak - 1, max(0, peak - EDGE_BINS) - 1, -1)
+             if int(y[b]) <= level]
+    require(found.start_position == green.position,
+            f"seq {shot.seq}: start position {found.start_position}, not the green surface's")
     if not below:
-        require(found.edge_bin is None and found.start == max(0, peak - search.lead),
+        start = max(0, peak - k)
+        phase = min(PHASE_LIMIT, max(-PHASE_LIMIT, green.position - 256 * (start + k)
+                                     - search.offset_green))
+        require(found.edge_bin is None and (found.start, found.phase) == (start, phase),
                 f"seq {shot.seq}: green start without an edge not by rule 2")
         return "green start without an edge"
     edge = below[0] + 1
-    require(found.edge_bin == edge, f"seq {shot.seq}: edge bin {found.edge_bin}, not {edge}")
-    require(found.start == min(edge + 4 - search.lead, gate - 1),
-            f"seq {shot.seq}: start {found.start} not 4 bins after the edge")
+    rise = int(y[edge]) - int(y[edge - 1])
+    fraction = min(PHASE_LIMIT, 256 * (int(y[edge]) - level) // rise)
+    reference = 256 * edge - fraction + EDGE_DISTANCE
+    start = min(reference // 256 - k, gate - 1)
+    phase = min(PHASE_LIMIT, max(-PHASE_LIMIT, reference - 256 * (start + k)))
+    require((found.edge_bin, found.edge_fraction) == (edge, fraction),
+            f"seq {shot.seq}: edge {found.edge_bin} phi {found.edge_fraction}, not {edge}"
+            f" phi {fraction}")
+    require((found.start, found.phase) == (start, phase),
+            f"seq {shot.seq}: start {found.start} p {found.phase}, not {start} p {phase}"
+            f" from the edge")
+    require(0 <= found.phase <= PHASE_LIMIT or found.start == gate - 1,
+            f"seq {shot.seq}: edge start's p {found.phase} outside 0 to 255")
     return "green start from the edge"
 
 
