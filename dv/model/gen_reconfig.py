@@ -1936,6 +1936,50 @@ def case_reconfig_defaults(build, name, seed):
 # ------------------------------------------------------------------------------
 # decay_lead: LEAD 1 to 3 with the REF and PHASE bits
 # ------------------------------------------------------------------------------
+# Green start on the rising edge (section 5.5): bins searched before the
+# surface bin, and the reference's distance after the crossing in 1/256 bin
+EDGE_BINS = 6
+EDGE_DISTANCE = 1209
+PHASE_LIMIT = 255
+
+
+def edge_start(shot, found, lanes, search, gate):
+    """Kind of a green start under LEAD and PHASE: from the surface's rising
+    edge, or by rule 2 when none of the 6 bins before the surface bin lies at
+    or below a quarter of its level."""
+    y = lanes["green_y"]
+    green = lanes["green"]
+    peak = green.peak
+    k = search.lead
+    level = int(y[peak]) // 4
+    below = [b for b in range(peak - 1, max(0, peak - EDGE_BINS) - 1, -1)
+             if int(y[b]) <= level]
+    require(found.start_position == green.position,
+            f"seq {shot.seq}: start position {found.start_position}, not the green surface's")
+    if not below:
+        start = max(0, peak - k)
+        phase = min(PHASE_LIMIT, max(-PHASE_LIMIT, green.position - 256 * (start + k)
+                                     - search.offset_green))
+        require(found.edge_bin is None and (found.start, found.phase) == (start, phase),
+                f"seq {shot.seq}: green start without an edge not by rule 2")
+        return "green start without an edge"
+    edge = below[0] + 1
+    rise = int(y[edge]) - int(y[edge - 1])
+    fraction = min(PHASE_LIMIT, 256 * (int(y[edge]) - level) // rise)
+    reference = 256 * edge - fraction + EDGE_DISTANCE
+    start = min(reference // 256 - k, gate - 1)
+    phase = min(PHASE_LIMIT, max(-PHASE_LIMIT, reference - 256 * (start + k)))
+    require((found.edge_bin, found.edge_fraction) == (edge, fraction),
+            f"seq {shot.seq}: edge {found.edge_bin} phi {found.edge_fraction}, not {edge}"
+            f" phi {fraction}")
+    require((found.start, found.phase) == (start, phase),
+            f"seq {shot.seq}: start {found.start} p {found.phase}, not {start} p {phase}"
+            f" from the edge")
+    require(0 <= found.phase <= PHASE_LIMIT or found.start == gate - 1,
+            f"seq {shot.seq}: edge start's p {found.phase} outside 0 to 255")
+    return "green start from the edge"
+
+
 def case_decay_lead(build, name, seed):
     large = build == "large"
     scn = Traffic(name, build, 80000, seed)
@@ -1969,7 +2013,9 @@ def case_decay_lead(build, name, seed):
     # Each group: NIR and green surfaces mid-gate, a green surface alone 20
     # bins later at the other of two sub-bin positions, which alternate from
     # group to group, and surfaces at the gate's first bins, green alone and
-    # with the NIR lane, all over backscatter and a bottom
+    # with the NIR lane, all over backscatter and a bottom. Under LEAD and
+    # PHASE the green surface alone mid-gate starts from its rising edge, and
+    # the one at bin 2 has no bin before it low enough and keeps rule 2.
     triggers = {}
     for number, (mode, lane_offset) in enumerate(groups):
         result = scn.placement()
@@ -2015,7 +2061,13 @@ def case_decay_lead(build, name, seed):
                     seen.add("green start")
                     if green.peak - k < 0 and found.start == 0:
                         seen.add("start held at 0")
+                    if k > 0 and search.phase:
+                        seen.add(edge_start(shot, found, lanes, search, gate))
+                    else:
+                        require(found.edge_bin is None,
+                                f"seq {shot.seq}: edge without LEAD and PHASE")
                 else:
+                    require(found.edge_bin is None, f"seq {shot.seq}: NIR start from an edge")
                     shift = (search.offset_nir - search.offset_green + 128) // 256
                     if nir.peak + shift - k < 0 and found.start == 0:
                         seen.add("start held at 0")
@@ -2034,7 +2086,8 @@ def case_decay_lead(build, name, seed):
                 plain[regs.DECAY_MODE] = mode & ~regs.DECAY_MODE_LEAD
                 if record_key(found) != bottom_key(shot, plain, gain, decay):
                     sensitive.add(k)
-        wanted = {"green start", "start held at 0", "NIR hold", "A from p > 0", "A from p < 0"}
+        wanted = {"green start", "green start from the edge", "green start without an edge",
+                  "start held at 0", "NIR hold", "A from p > 0", "A from p < 0"}
         require(wanted <= seen, f"missing {sorted(wanted - seen)}")
         require(sensitive == {1, 2, 3}, f"records depend on LEAD only at k {sorted(sensitive)}")
     return complete(scn, checks)
