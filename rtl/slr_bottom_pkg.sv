@@ -22,19 +22,21 @@ package slr_bottom_pkg;
   // verilog_format: on
 
   // A green start under LEAD and PHASE is taken from the surface's rising
-  // edge, the quarter-level crossing of y(m) in bins m - 1 to m - 8, with
-  // its reference 4 bins after the crossing
+  // edge, the quarter-level crossing of y(m) in bins m - 1 to m - 6, with
+  // its reference 4 + 185/256 bins after the crossing
 
   // verilog_format: off
   localparam int unsigned RISE_SHIFT      = 2;
-  localparam int unsigned RISE_SPAN       = 8;
+  localparam int unsigned RISE_SPAN       = 6;
   localparam int unsigned RISE_REACH      = 4;
+  localparam int unsigned RISE_FRACTION   = 185;
   localparam int unsigned RISE_GAP_W      = $clog2(RISE_SPAN);
   // verilog_format: on
 
   // A start lies at most this many bins before its surface bin, k by rule 2
-  // and 7 + k - 4 from the earliest edge bin, m - 7
-  localparam int unsigned RISE_LEAD_BINS = RISE_SPAN - 1 + LEAD_MAX - RISE_REACH;
+  // and 5 + k - 4 + 1 from the earliest edge bin, m - 5, when the crossing
+  // lies more than 185/256 bin before it
+  localparam int unsigned RISE_LEAD_BINS = RISE_SPAN - 1 + LEAD_MAX - RISE_REACH + 1;
   localparam int unsigned START_LEAD_BINS = (RISE_LEAD_BINS > LEAD_MAX) ? RISE_LEAD_BINS : LEAD_MAX;
 
   // The start bin lies at most this many bins before the bin whose pulse
@@ -70,7 +72,7 @@ package slr_bottom_pkg;
   // the phase is known inside the blanking. The fit reads from bin m - 1, at
   // most the window and one bin before the decision bin, to the green tail
   // bin, at most 31 bins after it. The green lane also reads its rising
-  // edge, down to bin m - 8.
+  // edge, down to bin m - 6.
 
   // verilog_format: off
   localparam int unsigned FIT_REACH_BEATS  = (SURF_WINDOW_MAX + BEAT_SAMPLES - 1) / BEAT_SAMPLES;

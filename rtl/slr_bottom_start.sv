@@ -44,6 +44,11 @@ module slr_bottom_start
   localparam logic signed [PHASE_SUM_W-1:0] PHASE_LOW = -PHASE_SUM_W'(PHASE_LIMIT);
   localparam int unsigned RISE_BIN_W = GATE_BIN_W + 1;
   localparam int unsigned RISE_EXCESS_W = $clog2(RISE_REACH);
+  localparam int unsigned RISE_TEST_W = FILT_W + 10;
+  localparam logic signed [RISE_TEST_W-1:0] RISE_HIGH_WEIGHT = RISE_TEST_W'(255 - RISE_FRACTION);
+  localparam logic signed [RISE_TEST_W-1:0] RISE_LOW_WEIGHT = RISE_TEST_W'(RISE_FRACTION + 1);
+  localparam logic signed [PHASE_SUM_W-1:0] RISE_BASE = PHASE_SUM_W'(RISE_FRACTION);
+  localparam logic signed [PHASE_SUM_W-1:0] RISE_BORROW_BASE = PHASE_SUM_W'(RISE_FRACTION + 256);
   localparam logic [RISE_BIN_W-1:0] RISE_BIN_LAST = RISE_BIN_W'(GATE_SAMPLES - 1);
 
   if (TAIL_REACH_BEATS > SURF_START_LATENCY) begin : g_bad_tail_reach
@@ -58,8 +63,9 @@ module slr_bottom_start
     $error("slr_bottom_start: the green fraction limit is the divider's saturation");
   end
 
-  if (RISE_SPAN != 1 << RISE_GAP_W || RISE_REACH != 1 << RISE_EXCESS_W) begin : g_bad_rise
-    $error("slr_bottom_start: the edge span and reach must be powers of two");
+  if (RISE_SPAN > 1 << RISE_GAP_W || RISE_REACH != 1 << RISE_EXCESS_W
+      || RISE_FRACTION > 255) begin : g_bad_rise
+    $error("slr_bottom_start: the edge span, reach or fraction does not fit its field");
   end
 
   // Fit of one lane, from its samples to the divider
@@ -83,8 +89,8 @@ module slr_bottom_start
     logic signed [PHASE_SUM_W-1:0]    origin;
   } fit_terms_t;
 
-  // Green rising edge, y(m - 2) to y(m - 8) beside the fit's y(m - 1) and
-  // y(m), and which of bins m - 1 to m - 8 lie in the gate
+  // Green rising edge, y(m - 2) to y(m - 6) beside the fit's y(m - 1) and
+  // y(m), and which of bins m - 1 to m - 6 lie in the gate
   typedef struct packed {
     logic [RISE_SPAN:2][FILT_W-1:0] level;
     logic [RISE_SPAN:1]             in_gate;
@@ -398,7 +404,7 @@ module slr_bottom_start
     end
   end
 
-  // The crossing is the nearest of bins m - 1 to m - 8 in the gate with
+  // The crossing is the nearest of bins m - 1 to m - 6 in the gate with
   // y <= h, picked one-hot, and the edge bin e lies one bin after it
   always_comb begin
     logic        [RISE_SPAN:0][FILT_W-1:0] level;
@@ -449,9 +455,13 @@ module slr_bottom_start
   // place, 4096, is a multiple of 256. A lane without a fit divides 0 by 0
   // and drops the quotient.
   always_comb begin
-    logic [   RISE_BIN_W-1:0] rise_sum;
-    logic                     rise_held;
-    logic [RISE_EXCESS_W-1:0] rise_excess;
+    logic        [   RISE_BIN_W-1:0] rise_sum;
+    logic        [   RISE_BIN_W-1:0] rise_sum_less;
+    logic                            rise_held;
+    logic                            rise_held_less;
+    logic                            rise_borrow;
+    logic signed [  RISE_TEST_W-1:0] rise_test;
+    logic        [RISE_EXCESS_W-1:0] rise_excess;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       logic signed [SURF_NUM_W-1:0] tail_high;
       logic signed [SURF_NUM_W-1:0] tail_low;
@@ -478,15 +488,27 @@ module slr_bottom_start
       fit_operands_next[lane].phase_high = POS_HIGH - fit_terms_s2[lane].origin;
     end
 
-    // Edge phase p = 256 (e + 4 - k - s) - phi, with floor(256 (y(e) - h) /
-    // (y(e) - y(e - 1))) from the divider and saturated at 255. Both
-    // differences are positive, because y(m) > 0 from the surface search.
-    // The base is 0 unless s is held at the gate's last bin.
+    // Edge reference 256 (e + 4) + 185 - phi. Its whole bins lose one when
+    // phi > 185, that is when 256 (y(e) - h) >= 186 (y(e) - y(e - 1)), which
+    // is tested here because the start bin is needed before the quotient.
+    // Both differences are positive, because y(m) > 0 from the surface
+    // search. The phase base is 185, or 441 after a borrow, and takes the
+    // whole bins past the gate's last bin when s is held there.
+    rise_test = RISE_TEST_W'(rise_pick_s2.high) * RISE_HIGH_WEIGHT
+                + RISE_TEST_W'(rise_pick_s2.low) * RISE_LOW_WEIGHT
+                - (RISE_TEST_W'(rise_pick_s2.level) <<< FRAC_W);
+    rise_borrow = rise_test >= 0;
     rise_sum = rise_pick_s2.reach - RISE_BIN_W'(rise_pick_s2.gap);
+    rise_sum_less = rise_pick_s2.reach - RISE_BIN_W'(rise_pick_s2.gap) - 1'b1;
     rise_held = rise_sum > RISE_BIN_LAST;
+    rise_held_less = rise_sum_less > RISE_BIN_LAST;
     rise_excess = RISE_EXCESS_W'(rise_sum - RISE_BIN_LAST);
     rise_start_next.found = rise_mode && rise_pick_s2.found;
-    rise_start_next.bin = rise_held ? GATE_BIN_W'(GATE_SAMPLES - 1) : GATE_BIN_W'(rise_sum);
+    if (rise_borrow ? rise_held_less : rise_held) begin
+      rise_start_next.bin = GATE_BIN_W'(GATE_SAMPLES - 1);
+    end else begin
+      rise_start_next.bin = rise_borrow ? GATE_BIN_W'(rise_sum_less) : GATE_BIN_W'(rise_sum);
+    end
     if (rise_start_next.found) begin
       fit_operands_next[LANE_GREEN].use_fit = 1'b1;
       fit_operands_next[LANE_GREEN].rise = 1'b1;
@@ -497,9 +519,10 @@ module slr_bottom_start
       };
       fit_operands_next[LANE_GREEN].divisor = SURF_DIVISOR_W'(rise_pick_s2.high)
                                               - SURF_DIVISOR_W'(rise_pick_s2.low);
-      fit_operands_next[LANE_GREEN].phase_base = '0;
-      if (rise_held) begin
-        fit_operands_next[LANE_GREEN].phase_base = PHASE_SUM_W'({rise_excess, FRAC_W'(0)});
+      fit_operands_next[LANE_GREEN].phase_base = rise_borrow ? RISE_BORROW_BASE : RISE_BASE;
+      if (rise_borrow ? rise_held_less : rise_held) begin
+        fit_operands_next[LANE_GREEN].phase_base = PHASE_SUM_W'({rise_excess, FRAC_W'(0)})
+                                                   + RISE_BASE;
       end
     end
   end

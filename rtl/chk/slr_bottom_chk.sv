@@ -95,6 +95,8 @@ module slr_bottom_chk
   logic                           rise_start;
   int                             rise_edge;
   int                             rise_bin;
+  int                             rise_reference;
+  int                             rise_whole;
   longint                         rise_fraction;
   logic   [     FRAC_W-1:0]       rise_fraction_q;
   int                             rise_phase;
@@ -247,15 +249,17 @@ module slr_bottom_chk
     rise_mode  = line_phase_mode && lead != '0;
     rise_start = rise_mode && rise_found;
     rise_edge  = int'(seen_bin_q[LANE_GREEN]) - int'(rise_gap);
-    rise_bin   = rise_edge + int'(RISE_REACH) - int'(lead);
-    if (rise_bin > GATE_SAMPLES - 1) rise_bin = GATE_SAMPLES - 1;
     rise_fraction = 0;
     if (rise_high > rise_low) begin
       rise_fraction = (256 * (longint'(rise_high) - longint'(rise_level)))
                       / (longint'(rise_high) - longint'(rise_low));
     end
     if (rise_fraction > longint'(PHASE_LIMIT)) rise_fraction = longint'(PHASE_LIMIT);
-    rise_phase = 256 * (rise_edge + int'(RISE_REACH)) - int'(rise_fraction_q)
+    rise_reference = 256 * (rise_edge + int'(RISE_REACH)) + int'(RISE_FRACTION)
+                     - int'(rise_fraction);
+    rise_whole = (rise_reference >>> 8) - int'(lead);
+    rise_bin   = (rise_whole > GATE_SAMPLES - 1) ? GATE_SAMPLES - 1 : rise_whole;
+    rise_phase = 256 * (rise_edge + int'(RISE_REACH)) + int'(RISE_FRACTION) - int'(rise_fraction_q)
                  - 256 * (int'(start_bin) + int'(lead));
     if (rise_phase > int'(PHASE_LIMIT)) rise_phase = int'(PHASE_LIMIT);
     if (rise_phase < -int'(PHASE_LIMIT)) rise_phase = -int'(PHASE_LIMIT);
@@ -563,7 +567,7 @@ module slr_bottom_chk
   cover property (@(posedge clk) disable iff (!rst_n) $rose(
       start_found
   ) && start_lane == LANE_IDX_W'(LANE_GREEN) && rise_start &&
-      rise_edge + int'(RISE_REACH) - int'(lead) > GATE_SAMPLES - 1);
+      rise_whole > GATE_SAMPLES - 1);
 
   // The edge search ends after the gate's last event has passed the start
   // unit

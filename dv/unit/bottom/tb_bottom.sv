@@ -33,8 +33,8 @@ module tb_bottom;
   localparam int FILTER_LAG = 12;
   // Rising-edge start: bins searched below the surface and the reference's
   // distance after the crossing
-  localparam int RISE_SPAN = 8;
-  localparam int RISE_REACH = 4;
+  localparam int RISE_SPAN = 6;
+  localparam int RISE_DISTANCE = 1209;
   // Decay-table entries are unsigned Q1.15
   localparam longint DECAY_ONE = 32768;
   // Residuals below this come only from ratios above 1
@@ -198,7 +198,8 @@ module tb_bottom;
   int           stat_rise_lead      [        4];
   int           stat_rise_gap       [RISE_SPAN];
   int           stat_rise_phi_full;
-  int           stat_rise_flat;
+  int           stat_rise_borrow;
+  int           stat_rise_whole;
   int           stat_rise_far;
   int           stat_rise_first_bin;
   int           stat_rise_clipped;
@@ -364,6 +365,7 @@ module tb_bottom;
     int             surface;
     longint         level;
     longint         fraction;
+    longint         reference;
 
     result = '0;
     model_candidates = 0;
@@ -414,10 +416,10 @@ module tb_bottom;
     end
 
     // A green start under LEAD and PHASE comes from the surface's rising
-    // edge when bins m - 1 down to max(0, m - 8) hold one at or below h =
+    // edge when bins m - 1 down to max(0, m - 6) hold one at or below h =
     // floor(y(m) / 4). The nearest such bin lies just before the edge bin e,
     // which is crossed phi / 256 bin before e, and the start's reference
-    // lies 4 bins after the crossing.
+    // lies 1209/256 bin after the crossing.
     if (model_start_lane == LANE_GREEN && lead > 0 && gate_set.decay_mode.phase) begin
       surface = gate_bin[LANE_GREEN];
       level   = floor_div(longint'(gate_y[surface]), 4);
@@ -433,15 +435,11 @@ module tb_bottom;
             longint'(gate_y[model_rise_edge]) - longint'(gate_y[model_rise_edge-1])
         );
         model_rise_fraction = (fraction > 255) ? 255 : fraction;
-        start = model_rise_edge + RISE_REACH - lead;
+        reference = 256 * longint'(model_rise_edge) - model_rise_fraction + RISE_DISTANCE;
+        start = int'(floor_div(reference, 256)) - lead;
         if (start > S - 1) start = S - 1;
         model_start = start;
-        phase = clamp_long(
-            256 * longint'(model_rise_edge + RISE_REACH) - model_rise_fraction
-                           - 256 * longint'(start + lead),
-            -255,
-            255
-        );
+        phase = clamp_long(reference - 256 * longint'(start + lead), -255, 255);
       end
     end
     model_phase = phase;
@@ -917,8 +915,13 @@ module tb_bottom;
         stat_rise_gap[surface-model_rise_edge]++;
         level = floor_div(longint'(gate_y[surface]), 4);
         if (longint'(gate_y[model_rise_edge-1]) == level) stat_rise_phi_full++;
-        if (model_phase == 0) stat_rise_flat++;
-        if (model_rise_edge + RISE_REACH - lead > S - 1) begin
+        if (model_rise_fraction > RISE_DISTANCE % 256) begin
+          stat_rise_borrow++;
+        end else begin
+          stat_rise_whole++;
+        end
+        if ((256 * model_rise_edge - int'(model_rise_fraction) + RISE_DISTANCE) / 256 - lead
+            > S - 1) begin
           stat_rise_held++;
           if (model_phase < 255) stat_rise_held_phi++;
         end
@@ -1754,7 +1757,7 @@ module tb_bottom;
         end
       endcase
       set_surface(lane, surface, surface + rand_range(0, 31));
-      // A green surface rises over more than 8 bins here, so its start keeps
+      // A green surface rises over more than 6 bins here, so its start keeps
       // the surface's position, as an NIR start does
       add_lane_pulse(LANE_GREEN, center, amp, (lane == LANE_GREEN) ? 6.0 : 1.2);
       if (lane == LANE_NIR) add_lane_pulse(LANE_NIR, center, amp, 1.2);
@@ -1825,7 +1828,7 @@ module tb_bottom;
   // searched, at each lead, with phi at its limit and at 0, s held at the
   // gate's last bin, decisions in the last beat, whose edge search ends
   // after the gate's last event, and the earliest start the line must
-  // hold. Beside them the fallbacks (an edge longer than 8 bins, the gate
+  // hold. Beside them the fallbacks (an edge longer than 6 bins, the gate
   // start inside the search, a surface in bin 0) and the starts that keep
   // the old rule (an NIR start, PHASE 0, LEAD 0). The blanking follows the
   // table's decay of the model's amplitude, so the merged width shows A and
@@ -2146,13 +2149,14 @@ module tb_bottom;
         stat_lead_moved, stat_lead_negative, amps_checked);
     $display("tb_bottom: rising-edge start at lead 1 %0d, 2 %0d, 3 %0d", stat_rise_lead[1],
              stat_rise_lead[2], stat_rise_lead[3]);
-    $display("tb_bottom: rising-edge gap m - e of 0 to 7: %0d %0d %0d %0d %0d %0d %0d %0d",
+    $display("tb_bottom: rising-edge gap m - e of 0 to 5: %0d %0d %0d %0d %0d %0d",
              stat_rise_gap[0], stat_rise_gap[1], stat_rise_gap[2], stat_rise_gap[3],
-             stat_rise_gap[4], stat_rise_gap[5], stat_rise_gap[6], stat_rise_gap[7]);
-    $display("tb_bottom: rising edge with phi 255 %0d, p = 0 %0d, s held %0d, %0d of them %s",
-             stat_rise_phi_full, stat_rise_flat, stat_rise_held, stat_rise_held_phi, "below 255");
+             stat_rise_gap[4], stat_rise_gap[5]);
+    $display("tb_bottom: rising edge with phi 255 %0d, %s %0d and %0d, s held %0d, %0d of them %s",
+             stat_rise_phi_full, "whole bins less one and not", stat_rise_borrow, stat_rise_whole,
+             stat_rise_held, stat_rise_held_phi, "below 255");
     $display("tb_bottom: rising edge from a decision in the last beat %0d", stat_rise_last_beat);
-    $display("tb_bottom: no rising edge in 8 bins %0d, in the bins to the gate start %0d, %s %0d",
+    $display("tb_bottom: no rising edge in 6 bins %0d, in the bins to the gate start %0d, %s %0d",
              stat_rise_far, stat_rise_clipped, "surface bin 0", stat_rise_first_bin);
     $display("tb_bottom: old start rule with an NIR start %0d, PHASE 0 %0d, LEAD 0 %0d",
              stat_rise_nir, stat_rise_phase_off, stat_rise_lead_off);
@@ -2175,8 +2179,8 @@ module tb_bottom;
         || stat_lead_gate_low == 0 || stat_lead_gate_high == 0 || stat_lead_moved == 0
         || stat_lead_negative == 0 || stat_rise_lead[1] == 0 || stat_rise_lead[2] == 0
         || stat_rise_lead[3] == 0 || rise_gap_missing != 0
-        || stat_rise_phi_full == 0 || stat_rise_flat == 0 || stat_rise_held == 0
-        || stat_rise_held_phi == 0 || stat_rise_last_beat == 0 || stat_rise_far == 0
+        || stat_rise_phi_full == 0 || stat_rise_borrow == 0 || stat_rise_whole == 0
+        || stat_rise_held == 0 || stat_rise_last_beat == 0 || stat_rise_far == 0
         || stat_rise_clipped == 0 || stat_rise_first_bin == 0 || stat_rise_nir == 0
         || stat_rise_phase_off == 0 || stat_rise_lead_off == 0
         || (S - BEAT_SAMPLES < 2 ** BLANK_W - 1 && stat_phase_gate_end == 0)) begin
