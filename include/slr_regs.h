@@ -7,7 +7,7 @@
 
 /* Release of the block that this map describes */
 #define SLR_RELEASE_MAJOR                   1u
-#define SLR_RELEASE_MINOR                   4u
+#define SLR_RELEASE_MINOR                   5u
 
 /* Offsets are byte addresses on the AXI4-Lite port. Each field has a mask,
  * already shifted into place, and the shift of its lowest bit. */
