@@ -72,8 +72,12 @@ module slr_bottom_line
   logic                                                         amp_lead;
   logic        [ GATE_BEAT_W-1:0]                               move_beat;
   logic                                                         amp_move_take;
-  logic signed [  AMP_MOVE_W-1:0]                               amp_move_next;
-  logic signed [  AMP_MOVE_W-1:0]                               amp_move_q;
+  logic signed [  AMP_DIFF_W-1:0]                               amp_step;
+  logic signed [  AMP_PART_W-1:0]                               amp_move_high_next;
+  logic signed [  AMP_PART_W-1:0]                               amp_move_low_next;
+  logic signed [  AMP_PART_W-1:0]                               amp_move_high_q;
+  logic signed [  AMP_PART_W-1:0]                               amp_move_low_q;
+  logic signed [   AMP_SUM_W-1:0]                               lead_whole;
   logic signed [  AMP_DIFF_W-1:0]                               lead_sum;
   logic        [       AMP_W-1:0]                               lead_amp;
   logic        [    FIT_AGES-1:0][BEAT_SAMPLES-1:0][FILT_W-1:0] nir_q;
@@ -303,17 +307,25 @@ module slr_bottom_line
   assign amp_move_take = valid_q[DECAY_AGE+1] && start_line_found
                          && move_beat == start_line_bin[GATE_BIN_W-1:SLOT_W];
 
+  // The product is kept as the steps times the two halves of |p|, which
+  // stage 3 adds with A, because the whole product in one stage left no
+  // setup slack.
   always_comb begin
-    amp_move_next = '0;
+    amp_step = start_line_phase.negative ? amp_step_previous_q : amp_step_next_q;
+    amp_move_high_next = '0;
+    amp_move_low_next  = '0;
     if (amp_lead) begin
-      amp_move_next = AMP_MOVE_W'(start_line_phase.negative ? amp_step_previous_q : amp_step_next_q)
-                      * signed'(AMP_MOVE_W'({1'b0, start_line_phase.magnitude}));
+      amp_move_high_next = AMP_PART_W'(amp_step)
+          * signed'(AMP_PART_W'({1'b0, start_line_phase.magnitude[FRAC_W-1:PHASE_HALF_W]}));
+      amp_move_low_next = AMP_PART_W'(amp_step)
+          * signed'(AMP_PART_W'({1'b0, start_line_phase.magnitude[PHASE_HALF_W-1:0]}));
     end
   end
 
   always_ff @(posedge clk) begin
     if (amp_move_take) begin
-      amp_move_q <= amp_move_next;
+      amp_move_high_q <= amp_move_high_next;
+      amp_move_low_q  <= amp_move_low_next;
     end
   end
 
@@ -346,7 +358,9 @@ module slr_bottom_line
   // E lies between a bin's value and its neighbour's, so it fits the table
   // width, and so does A. Bins past the blanking take the reference level
   // when REF is set.
-  assign lead_sum = AMP_DIFF_W'(start_sample_q) + AMP_DIFF_W'(amp_move_q >>> FRAC_W);
+  assign lead_whole = (AMP_SUM_W'(start_sample_q) <<< FRAC_W)
+                      + (AMP_SUM_W'(amp_move_high_q) <<< PHASE_HALF_W) + AMP_SUM_W'(amp_move_low_q);
+  assign lead_sum = AMP_DIFF_W'(lead_whole >>> FRAC_W);
   assign lead_amp = (lead_sum < 0) ? '0 : AMP_W'(lead_sum);
 
   always_ff @(posedge clk) begin

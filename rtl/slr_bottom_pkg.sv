@@ -189,6 +189,9 @@ package slr_bottom_pkg;
   localparam int unsigned DECAY_MOVE_W    = DECAY_DIFF_W + FRAC_W + 1;
   localparam int unsigned AMP_DIFF_W      = FILT_W + 1;
   localparam int unsigned AMP_MOVE_W      = AMP_DIFF_W + FRAC_W + 1;
+  localparam int unsigned PHASE_HALF_W    = FRAC_W / 2;
+  localparam int unsigned AMP_PART_W      = AMP_DIFF_W + PHASE_HALF_W + 1;
+  localparam int unsigned AMP_SUM_W       = AMP_MOVE_W + 1;
   // verilog_format: on
 
   // --------------------------------------------------------------------------
