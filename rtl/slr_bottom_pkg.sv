@@ -96,7 +96,8 @@ package slr_bottom_pkg;
   // and the line holds ages 1 to LINE_BEATS. The decay stream meets a beat at
   // DECAY_AGE, is held one beat so that both neighbours of every bin are
   // present, and is moved by the phase in DECAY_STAGES more. The phase is
-  // read in the second of them, PHASE_AGE at the latest.
+  // read in the first of them, PHASE_AGE at the latest, so that the start
+  // amplitude's step and |p| are registered before their product.
 
   // A start from the rising edge also waits for the edge search, which ends
   // FIT_STAGES cycles after the green pulse. Near the gate end that is after
@@ -111,7 +112,7 @@ package slr_bottom_pkg;
                                              ? START_REACH_BEATS : RISE_START_BEATS);
   localparam int unsigned PHASE_AGE     = SURF_START_LATENCY + PHASE_REACH_BEATS + PHASE_LATENCY;
   localparam int unsigned DECAY_STAGES  = 3;
-  localparam int unsigned PHASE_READ_STAGE = 2;
+  localparam int unsigned PHASE_READ_STAGE = 1;
   localparam int unsigned STREAM_AGE    = (START_AGE + TABLE_LATENCY + PHASE_READ_STAGE
                                            >= PHASE_AGE) ? START_AGE
                                           : PHASE_AGE - PHASE_READ_STAGE - TABLE_LATENCY;
