@@ -73,8 +73,8 @@ module slr_bottom_line
   logic        [ GATE_BEAT_W-1:0]                               move_beat;
   logic                                                         amp_move_take;
   logic                                                         amp_select_take;
-  logic signed [  AMP_DIFF_W-1:0]                               amp_step_q;
-  logic        [      FRAC_W-1:0]                               amp_magnitude_q;
+  logic signed [  AMP_DIFF_W-1:0]                               amp_step;
+  logic signed [      FRAC_W-1:0][AMP_DIFF_W-1:0]               amp_part_q;
   logic signed [  AMP_PART_W-1:0]                               amp_move_high_next;
   logic signed [  AMP_PART_W-1:0]                               amp_move_low_next;
   logic signed [  AMP_PART_W-1:0]                               amp_move_high_q;
@@ -309,17 +309,20 @@ module slr_bottom_line
   assign amp_move_take = valid_q[DECAY_AGE+1] && start_line_found
                          && move_beat == start_line_bin[GATE_BIN_W-1:SLOT_W];
 
-  // The step toward the surface and |p| are registered a stage ahead, away
-  // from the phase register's fan-out into the decay moves, and the product
-  // is kept as the step times the two halves of |p|, which stage 3 adds with
-  // A. The whole product in one stage left no setup slack.
+  // The partial products of the step toward the surface and |p| are
+  // registered a stage ahead, away from the phase register's fan-out into the
+  // decay moves. The product is then kept as two sums, the step times each
+  // half of |p|, which stage 3 adds with A. The whole product in one stage
+  // left no setup slack.
   assign amp_select_take = valid_q[DECAY_AGE] && start_line_found
                            && decay_beat == start_line_bin[GATE_BIN_W-1:SLOT_W];
+  assign amp_step = start_line_phase.negative ? amp_step_previous_q : amp_step_next_q;
 
   always_ff @(posedge clk) begin
     if (amp_select_take) begin
-      amp_step_q      <= start_line_phase.negative ? amp_step_previous_q : amp_step_next_q;
-      amp_magnitude_q <= start_line_phase.magnitude;
+      for (int bit_index = 0; bit_index < FRAC_W; bit_index++) begin
+        amp_part_q[bit_index] <= start_line_phase.magnitude[bit_index] ? amp_step : '0;
+      end
     end
   end
 
@@ -327,10 +330,12 @@ module slr_bottom_line
     amp_move_high_next = '0;
     amp_move_low_next  = '0;
     if (amp_lead) begin
-      amp_move_high_next = AMP_PART_W'(amp_step_q)
-          * signed'(AMP_PART_W'({1'b0, amp_magnitude_q[FRAC_W-1:PHASE_HALF_W]}));
-      amp_move_low_next = AMP_PART_W'(amp_step_q)
-          * signed'(AMP_PART_W'({1'b0, amp_magnitude_q[PHASE_HALF_W-1:0]}));
+      for (int bit_index = 0; bit_index < PHASE_HALF_W; bit_index++) begin
+        amp_move_high_next = amp_move_high_next
+            + (AMP_PART_W'(signed'(amp_part_q[PHASE_HALF_W+bit_index])) <<< bit_index);
+        amp_move_low_next = amp_move_low_next
+            + (AMP_PART_W'(signed'(amp_part_q[bit_index])) <<< bit_index);
+      end
     end
   end
 
