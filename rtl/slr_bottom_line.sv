@@ -48,13 +48,13 @@ module slr_bottom_line
     $error("slr_bottom_line: the start fit reads beats that are not in the line");
   end
 
-  // Decay of one bin with its steps to both neighbours
+  // Decay of one bin with the partial products of |p| and its step to the
+  // neighbour that the phase moves it toward
   typedef struct packed {
-    logic [TABLE_W-1:0]             decay;
-    logic                           move;
-    logic                           after_blank;
-    logic signed [DECAY_DIFF_W-1:0] step_previous;
-    logic signed [DECAY_DIFF_W-1:0] step_next;
+    logic [TABLE_W-1:0]                         decay;
+    logic                                       move;
+    logic                                       after_blank;
+    logic [FRAC_W-1:0][DECAY_DIFF_W-1:0]        part;
   } decay_bin_t;
 
   logic        [  LINE_BEATS-1:0]                               valid_q;
@@ -255,8 +255,13 @@ module slr_bottom_line
   end
 
   // --------------------------------------------------------------------------
-  // Decay stage 1: neighbours
+  // Decay stage 1: neighbours and partial products
   // --------------------------------------------------------------------------
+
+  // A positive phase moves toward the bin before, a negative one toward the
+  // bin after. The start amplitude moves the other way, toward the surface.
+  // Both products are registered as partial products here, so the phase
+  // register's fan-out does not meet their sums.
 
   // The stream is held one beat, so the bin after a beat's last bin is on
   // the stream. The blanking's last bin takes itself as the bin after it.
@@ -275,6 +280,9 @@ module slr_bottom_line
       logic [ TABLE_W-1:0] previous;
       logic [ TABLE_W-1:0] next;
       logic                past_start;
+      logic signed [DECAY_DIFF_W-1:0] step_previous;
+      logic signed [DECAY_DIFF_W-1:0] step_next;
+      logic signed [DECAY_DIFF_W-1:0] step;
       bin = REGION_W'({decay_beat, SLOT_W'(slot)});
       past_start = start_line_found && bin > REGION_W'(start_line_bin);
       previous = (slot == 0) ? held_last_q : held_q[(slot+BEAT_SAMPLES-1)%BEAT_SAMPLES];
@@ -285,10 +293,12 @@ module slr_bottom_line
       decay_next[slot].decay = held_q[slot];
       decay_next[slot].move = regs_line_mode.phase && past_start && bin < start_line_region;
       decay_next[slot].after_blank = bin >= start_line_region;
-      decay_next[slot].step_previous = signed'(DECAY_DIFF_W'(previous))
-                                       - signed'(DECAY_DIFF_W'(held_q[slot]));
-      decay_next[slot].step_next = signed'(DECAY_DIFF_W'(next))
-                                   - signed'(DECAY_DIFF_W'(held_q[slot]));
+      step_previous = signed'(DECAY_DIFF_W'(previous)) - signed'(DECAY_DIFF_W'(held_q[slot]));
+      step_next = signed'(DECAY_DIFF_W'(next)) - signed'(DECAY_DIFF_W'(held_q[slot]));
+      step = start_line_phase.negative ? step_next : step_previous;
+      for (int bit_index = 0; bit_index < FRAC_W; bit_index++) begin
+        decay_next[slot].part[bit_index] = start_line_phase.magnitude[bit_index] ? step : '0;
+      end
     end
   end
 
@@ -302,18 +312,14 @@ module slr_bottom_line
   // Decay stage 2: |p| times the step to the neighbour
   // --------------------------------------------------------------------------
 
-  // A positive phase moves toward the bin before, a negative one toward the
-  // bin after. The start amplitude moves the other way, toward the surface.
   assign amp_lead = regs_line_mode.phase && regs_line_mode.lead != '0;
   assign move_beat = GATE_BEAT_W'(gate_cycle_q - GATE_CYCLE_W'(DECAY_AGE + 2));
   assign amp_move_take = valid_q[DECAY_AGE+1] && start_line_found
                          && move_beat == start_line_bin[GATE_BIN_W-1:SLOT_W];
 
-  // The partial products of the step toward the surface and |p| are
-  // registered a stage ahead, away from the phase register's fan-out into the
-  // decay moves. The product is then kept as two sums, the step times each
-  // half of |p|, which stage 3 adds with A. The whole product in one stage
-  // left no setup slack.
+  // The start amplitude's product is kept as two sums, the step times each
+  // half of |p|, which stage 3 adds with A, because the whole product in one
+  // stage left no setup slack.
   assign amp_select_take = valid_q[DECAY_AGE] && start_line_found
                            && decay_beat == start_line_bin[GATE_BIN_W-1:SLOT_W];
   assign amp_step = start_line_phase.negative ? amp_step_previous_q : amp_step_next_q;
@@ -348,12 +354,12 @@ module slr_bottom_line
 
   always_comb begin
     for (int slot = 0; slot < BEAT_SAMPLES; slot++) begin
-      logic signed [DECAY_DIFF_W-1:0] step;
-      step = start_line_phase.negative ? decay_s1[slot].step_next : decay_s1[slot].step_previous;
       move_next[slot] = '0;
       if (decay_s1[slot].move) begin
-        move_next[slot] = DECAY_MOVE_W'(step)
-                          * signed'(DECAY_MOVE_W'({1'b0, start_line_phase.magnitude}));
+        for (int bit_index = 0; bit_index < FRAC_W; bit_index++) begin
+          move_next[slot] = move_next[slot]
+              + (DECAY_MOVE_W'(signed'(decay_s1[slot].part[bit_index])) <<< bit_index);
+        end
       end
     end
   end
