@@ -487,11 +487,11 @@ maximum:
 
     pos_edge = 256 b_e − φ + 1209,    s = min(floor(pos_edge / 256) − k, S − 1),    p = clamp(pos_edge − 256 (s + k), −255, 255)
 
-so *p* lies from 0 to 255 unless *s* is held at S − 1. When none of those
-bins is at or below *y*\ :sub:`q`, rule 2 and the phase above apply. That
-happens for a surface within about 5 bins of the gate's first bin (flagged
-SURF_EDGE, section 5.4), and for an edge longer than 6 bins, as that of a
-clipped or wider pulse or of a weak surface lifted by noise.
+so *p* lies from 0 to 255, and is 255 when *s* is held at S − 1. When
+none of those bins is at or below *y*\ :sub:`q`, rule 2 and the phase above
+apply. That happens for a surface within about 5 bins of the gate's first
+bin (flagged SURF_EDGE, section 5.4), and for an edge longer than 6 bins, as
+that of a clipped or wider pulse or of a weak surface lifted by noise.
 pos\ :sub:`start` stays the green surface's position in either case, so the
 water path is measured from it.
 
