@@ -1695,6 +1695,32 @@ module tb_bottom;
     end
   endtask
 
+  // Residual just under the table past the start, a few bottoms past the
+  // blanking, then the gate, with SHALLOW_LIMIT at or just under the merged
+  // width
+  task automatic fill_past_start(input int surface, input int blank, input int level,
+                                 input int round);
+    int first_fill;
+    first_fill = ((model_start > surface) ? model_start : surface) + 2;
+    for (int bin = first_fill; bin < S; bin++) begin
+      int offset;
+      offset = bin - model_start;
+      if (offset <= blank) begin
+        gate_y[bin] = int'(decay_scaled(model_amp, moved_decay(offset, model_phase))) +
+            rand_range(0, 2 * level);
+      end else begin
+        gate_y[bin] = int'(decay_scaled(model_ref_amp, decay_at(offset, int'(gate_set.decay_step))
+                           )) + rand_range(-level, level / 2);
+      end
+    end
+    for (int bin = model_start + blank + 4; bin < S; bin += rand_range(12, 60)) begin
+      fill(bin, rand_range(1, 3), gate_y[bin] + rand_range(2 * level, 30 * level));
+    end
+    void'(model_gate());
+    gate_set.shallow_limit = 8'((model_merged > 0) ? model_merged - round % 2 : 0);
+    run_gate();
+  endtask
+
   // Start amplitudes read between s and the bin on the surface's side, with
   // both signs of the phase, phase 0, a start sample below 0 and neighbours
   // beyond the gate at both ends. The blanking and the bins past it sit at
@@ -1709,7 +1735,6 @@ module tb_bottom;
       int  blank;
       int  level;
       int  amp;
-      int  first_fill;
       real center;
       new_gate();
       kind = round % 6;
@@ -1771,24 +1796,7 @@ module tb_bottom;
       end
 
       // Bins past the fit and past both neighbours of s
-      first_fill = ((model_start > surface) ? model_start : surface) + 2;
-      for (int bin = first_fill; bin < S; bin++) begin
-        int offset;
-        offset = bin - model_start;
-        if (offset <= blank) begin
-          gate_y[bin] = int'(decay_scaled(model_amp, moved_decay(offset, model_phase))) +
-              rand_range(0, 2 * level);
-        end else begin
-          gate_y[bin] = int'(decay_scaled(model_ref_amp, decay_at(offset, int'(gate_set.decay_step))
-                             )) + rand_range(-level, level / 2);
-        end
-      end
-      for (int bin = model_start + blank + 4; bin < S; bin += rand_range(12, 60)) begin
-        fill(bin, rand_range(1, 3), gate_y[bin] + rand_range(2 * level, 30 * level));
-      end
-      void'(model_gate());
-      gate_set.shallow_limit = 8'((model_merged > 0) ? model_merged - round % 2 : 0);
-      run_gate();
+      fill_past_start(surface, blank, level, round);
     end
   endtask
 
@@ -1845,7 +1853,6 @@ module tb_bottom;
       int amp;
       int level;
       int blank;
-      int first_fill;
       int lane;
       new_gate();
       gate_set.decay_mode.phase = 1'b1;
@@ -1933,24 +1940,7 @@ module tb_bottom;
       void'(model_gate());
 
       // Bins past the surface's neighbour and past both neighbours of s
-      first_fill = ((model_start > surface) ? model_start : surface) + 2;
-      for (int bin = first_fill; bin < S; bin++) begin
-        int offset;
-        offset = bin - model_start;
-        if (offset <= blank) begin
-          gate_y[bin] = int'(decay_scaled(model_amp, moved_decay(offset, model_phase))) +
-              rand_range(0, 2 * level);
-        end else begin
-          gate_y[bin] = int'(decay_scaled(model_ref_amp, decay_at(offset, int'(gate_set.decay_step))
-                             )) + rand_range(-level, level / 2);
-        end
-      end
-      for (int bin = model_start + blank + 4; bin < S; bin += rand_range(12, 60)) begin
-        fill(bin, rand_range(1, 3), gate_y[bin] + rand_range(2 * level, 30 * level));
-      end
-      void'(model_gate());
-      gate_set.shallow_limit = 8'((model_merged > 0) ? model_merged - round % 2 : 0);
-      run_gate();
+      fill_past_start(surface, blank, level, round);
     end
   endtask
 
